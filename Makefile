@@ -1,0 +1,67 @@
+# kudu-llrf: make lint | test | elab | all
+SHELL := /bin/bash
+BUILD ?= build
+VERILATOR ?= verilator
+JOBS ?= $(shell nproc)
+
+RTL_FILES := $(shell cat rtl/kudu_llrf.f)
+SV_SOURCES := $(wildcard rtl/*.sv tb/*/*.sv tb/*/*/*.sv)
+
+# Verilator builds for tests: assertions on, random initial state, no -march.
+VFLAGS_TEST := --cc --exe --build --assert --timing -O2 \
+  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+  -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/tb/model -I$(CURDIR)/tb/top -I$(CURDIR)/tb/unit" \
+  -j $(JOBS)
+
+# Each test fragment adds to TESTS (Verilator binaries), RUNS (test runs) and
+# sets <bin>_TOP, <bin>_RTL, <bin>_CPP, <bin>_VFLAGS, <run>_CMD, <run>_DEPS.
+TESTS :=
+RUNS :=
+include $(wildcard tb/*/test.mk tb/unit/*/test.mk)
+
+.PHONY: all lint test elab clean $(addprefix run-,$(RUNS))
+all: lint test elab
+
+# ---------------------------------------------------------------------------
+# lint: Verilator -Wall, slang with warnings, Verible format check
+# ---------------------------------------------------------------------------
+lint:
+	$(VERILATOR) --lint-only -Wall --top-module kudu_llrf -f rtl/kudu_llrf.f
+	slang --top kudu_llrf -Wextra -Wpedantic --error-limit 50 -f rtl/kudu_llrf.f
+	verible-verilog-format --verify $(SV_SOURCES)
+	@echo "lint: clean"
+
+# ---------------------------------------------------------------------------
+# elab: Yosys reads the whole design; no latch, loop, undriven or multi-driven net
+# ---------------------------------------------------------------------------
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -s flow/elab.ys
+	@echo "elab: clean"
+
+# ---------------------------------------------------------------------------
+# test: every unit and top-level test run, then the closing count
+# ---------------------------------------------------------------------------
+define verilator_bin
+$(BUILD)/v/$(1)/V$($(1)_TOP): $($(1)_RTL) $($(1)_CPP) $(wildcard tb/model/*.h tb/top/*.h tb/unit/*.h)
+	@mkdir -p $(BUILD)/v/$(1)
+	$(VERILATOR) $(VFLAGS_TEST) $($(1)_VFLAGS) --top-module $($(1)_TOP) \
+	  -Mdir $(BUILD)/v/$(1) -o V$($(1)_TOP) $($(1)_RTL) $(abspath $($(1)_CPP)) > $(BUILD)/v/$(1).build.log 2>&1 \
+	  || { tail -n 40 $(BUILD)/v/$(1).build.log; exit 1; }
+BIN_$(1) := $(BUILD)/v/$(1)/V$($(1)_TOP)
+endef
+$(foreach t,$(TESTS),$(eval $(call verilator_bin,$(t))))
+
+define test_run
+run-$(1): $($(1)_DEPS)
+	$($(1)_CMD)
+endef
+$(foreach r,$(RUNS),$(eval $(call test_run,$(r))))
+
+test-build: $(foreach t,$(TESTS),$(BUILD)/v/$(t)/V$($(t)_TOP)) $(sort $(foreach r,$(RUNS),$($(r)_DEPS)))
+
+test: test-build
+	@BUILD=$(BUILD) bash tb/run_tests.sh $(RUNS)
+
+clean:
+	rm -rf $(BUILD)

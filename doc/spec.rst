@@ -1,0 +1,736 @@
+=================================
+kudu-llrf digital core: specification
+=================================
+
+.. contents::
+   :depth: 2
+
+1. Overview
+===========
+
+kudu-llrf is the digital core of a bench LLRF test set for superconducting
+cavities. It holds a pulsed I/Q controller and a cavity emulator, and it runs
+as an AXI4 master against shared memory. On each trigger it fetches a pulse
+descriptor, latches it whole, streams the set-point, GAIN and FF tables just
+in time, writes the captured drive u_k and field v_k back, writes a status
+record and raises an interrupt.
+
+The controller is the per-sample path of *Superconducting cavity driving with
+FPGA controller* (Czarski et al.), section 4.1 and Fig. 3. The emulator is its
+Eq. (3), the reduced cavity model seen by the controller.
+
+One clock domain (``clk_i``, 500 MHz on ASAP7), one active-low asynchronous
+reset (``rst_ni``). An internal divider makes one sample tick every
+``SAMPLE_DIV`` cycles: with the default 500 that is one sample per microsecond,
+four samples per period of the 250 kHz IF.
+
+::
+
+   trig_i ──[sync]──┐       cfg_i (sampled at trigger)
+   interlock_i ─[sync]┤          │
+                      ▼          ▼
+                ┌───────────────────────┐ sample role, abort
+                │ kudu_sequencer        ├────────────────────────────┐
+                └──┬──────────┬─────────┘                            │
+           start/  │          │ shadow / active descriptor           │
+           result  │          │                                      │
+             ┌─────▼───────┐  │                                      │
+             │kudu_desc_   │  │                                      │
+             │fetch        │  │                                      │
+             └─────┬───────┘  │                                      │
+   AXI4 ◄──► ┌─────▼───────┐ ┌▼──────────────┐ 16-entry  ┌───────────▼────────┐
+   master    │kudu_axi_    │◄┤kudu_prefetch  ├──FIFO────►│ kudu_ctrl_path     ├─► dac_i_o/dac_q_o
+             │master       │ └───────────────┘ SP,G,FF   │ C, -SP, GAIN, +FF, │   dac_update_o
+             │             │ ┌───────────────┐ u_k, v_k  │ D, +u0, saturate   │
+             │             │◄┤kudu_capture   │◄──────────┤                    │
+             └─────────────┘ │(capture+status│           └───▲────────┬───────┘
+                             └───────────────┘     (I, Q)    │        │ u'_k
+   adc_data_i ─┐  ┌──────┐  ┌─────────────────┐              │  ┌─────▼───────────┐ ◄ ext_drive_*_i
+               ├─►│IF mux├─►│kudu_iq_detector ├──────────────┘  │ kudu_emulator   │─► emu_if_o
+   emulator IF ┘  └──────┘  └─────────────────┘                 │ + kudu_detuning │─► emu_v_*_o
+        ▲                                                       └───────┬─────────┘
+        └───────────────────────────────────────────────────────────────┘
+   kudu_sample_timer ─► tick, pre-tick, IF phase, adc_strobe_o
+
+2. Parameters
+=============
+
+======================  =======  =============================  ======================================
+parameter               default  legal range                    notes
+======================  =======  =============================  ======================================
+``DATA_W``              18       16 to 18                       ADC, DAC, tables; tested at 18 only
+``STATE_W``             32       ``DATA_W`` + 2 to 32           emulator state per component
+``AXI_DW``              64       64                             the memory layouts are 64-bit words
+``MAX_SAMPLES``         4096     16 to 65535                    fill + flattop + decay
+``SAMPLE_DIV``          500      128 to 65535                   clock cycles per sample
+``AXI_AW``              32       13 to 32                       descriptor addresses are 32-bit
+``AXI_IW``              4        1 to 8                         one ID per direction (ID 0)
+``BURST_LEN``           8        2 to 16                        beats per burst at most
+``axi_req_t``           kudu_pkg type                           checked against the widths
+``axi_rsp_t``           kudu_pkg type                           checked against the widths
+======================  =======  =============================  ======================================
+
+Every range is checked at elaboration; an illegal value stops elaboration.
+``SAMPLE_DIV`` of at least 128 leaves room for the controller latency (at most
+32 cycles) plus the emulator update (at most 64 cycles) plus the active-set
+load, inside one sample. The number-format ranges of section 6 are met at
+``DATA_W`` = 18.
+
+3. Ports of ``kudu_llrf``
+=========================
+
+===================  ===  ===========  ==========================================================
+port                 dir  width        meaning
+===================  ===  ===========  ==========================================================
+``clk_i``            in   1            clock, 500 MHz
+``rst_ni``           in   1            asynchronous reset, active low
+``cfg_i``            in   ``cfg_t``    configuration, sampled at each accepted trigger
+``trig_i``           in   1            pulse trigger, asynchronous, rising edge
+``interlock_i``      in   1            interlock, asynchronous, level (high = trip)
+``adc_strobe_o``     out  1            sample tick; ``adc_data_i`` is taken in this cycle
+``adc_data_i``       in   ``DATA_W``   IF sample, signed, synchronous to ``clk_i``
+``dac_update_o``     out  1            DAC strobe; ``dac_*_o`` hold the new value from this cycle
+``dac_i_o``          out  ``DATA_W``   drive to the vector modulator, I
+``dac_q_o``          out  ``DATA_W``   drive to the vector modulator, Q
+``ext_drive_i_i``    in   ``DATA_W``   external drive into the emulator, I, taken at ``dac_update_o``
+``ext_drive_q_i``    in   ``DATA_W``   external drive into the emulator, Q
+``emu_if_o``         out  ``DATA_W``   emulator IF sample for the coming tick
+``emu_v_valid_o``    out  1            emulator update finished (one cycle)
+``emu_v_i_o``        out  ``DATA_W``   emulator field v_k rounded, I
+``emu_v_q_o``        out  ``DATA_W``   emulator field v_k rounded, Q
+``axi_req_o``        out  ``axi_req_t``  AXI4 master request channels
+``axi_rsp_i``        in   ``axi_rsp_t``  AXI4 master response channels
+``irq_o``            out  1            end-of-pulse interrupt, level
+``irq_ack_i``        in   1            clears ``irq_o`` (synchronous)
+``busy_o``           out  1            sequencer not idle
+``phase_o``          out  ``phase_e``  sequencer phase
+``status_o``         out  ``status_t``  last pulse's status record and status-write outcome
+===================  ===  ===========  ==========================================================
+
+``trig_i`` and ``interlock_i`` are the only asynchronous inputs; each passes a
+two-flop synchronizer. ``adc_data_i``, ``ext_drive_*_i`` and ``irq_ack_i`` are
+synchronous to ``clk_i``: the converter interface retimes them outside the
+block. All outputs come from flops.
+
+4. Configuration struct ``cfg_t``
+=================================
+
+``cfg_i`` holds the quasi-static settings. It is sampled once, at an accepted
+trigger; a change mid-pulse takes effect on the next pulse.
+
+===============  =====  ===========================================================
+field            bits   meaning
+===============  =====  ===========================================================
+``enable``       1      accept triggers
+``irq_en``       1      raise ``irq_o`` at the end of each pulse
+``desc_addr``    32     descriptor address, 128-byte aligned, below 2^AXI_AW
+``start_delay``  16     sample ticks from trigger to first sample (0 acts as 1)
+``rd_cache``     4      ARCACHE of every read
+``rd_prot``      3      ARPROT of every read
+``wr_cache``     4      AWCACHE of every write
+``wr_prot``      3      AWPROT of every write
+===============  =====  ===========================================================
+
+5. Memory layouts
+=================
+
+All memory structures are little-endian 64-bit words. A complex value sits in
+one word: real (I) part in bits [31:0], imaginary (Q) part in bits [63:32].
+Fields of ``DATA_W`` bits use the low ``DATA_W`` bits of their 32-bit lane,
+two's complement; the lane's upper bits are ignored on read and are the sign
+extension on write.
+
+5.1 Descriptor
+--------------
+
+16 words, 128 bytes, at a 128-byte aligned address, read as one 16-beat INCR
+burst.
+
+====  =========  ===========  ================================================
+word  bits       field        format
+====  =========  ===========  ================================================
+0     [31:0]     tag          any value; equal to word 15 when whole
+0     [32]       fb_en        feedback on: set-point and GAIN tables used
+0     [33]       ff_en        feed-forward on: FF table used
+0     [34]       cap_en       capture u_k and v_k
+0     [35]       det_emu      detector input: 0 ADC pins, 1 emulator
+0     [36]       emu_ext      emulator drive: 0 controller DAC, 1 ext_drive pins
+1     [15:0]     fill_len     samples, unsigned
+1     [31:16]    flat_len     samples, unsigned
+1     [47:32]    decay_len    samples, unsigned
+2     [31:0]     sp_base      byte address, 8-byte aligned
+2     [63:32]    gain_base    byte address, 8-byte aligned
+3     [31:0]     ff_base      byte address, 8-byte aligned
+3     [63:32]    ucap_base    byte address, 8-byte aligned
+4     [31:0]     vcap_base    byte address, 8-byte aligned
+4     [63:32]    status_base  byte address, 16-byte aligned
+5     complex    C            Q3.(DATA_W-3) per component
+6     complex    D            Q3.(DATA_W-3) per component
+7     complex    u0           Q1.(DATA_W-1) per component
+8     [31:0]     F re         E format (32-bit, LSB 2^-34)
+8     [63:32]    F im         E format
+9     [31:0]     w_half_t     ω½T, E format, meant to be >= 0
+9     [63:32]    detune_start Δω_0·T, E format
+10    [31:0]     fill_slope   per-sample detuning step in fill, LSB 2^-46
+10    [63:32]    flat_slope   per-sample detuning step in flattop, LSB 2^-46
+11    complex    ub           beam-loading phasor, Q1.(DATA_W-1)
+12    [15:0]     ub_start     first sample index of the beam window
+12    [31:16]    ub_len       beam window length in samples
+13-14            reserved     ignored
+15    [31:0]     tag          copy of word 0's tag
+====  =========  ===========  ================================================
+
+Unused bits are reserved and ignored. ``kudu_pkg::desc_decode`` is the one
+decoder of this map.
+
+Host protocol for a rewrite at any time
+  The host gives every version of a descriptor a new tag and writes it in this
+  order: word 15 (new tag), then words 1 to 14, then word 0 (new tag), each
+  write completing before the next starts. The block reads words 0 to 15 in
+  ascending order, each word at the time its beat is returned, and accepts the
+  descriptor only when the two tags are equal. If word 0 shows the old tag and
+  word 15 still shows the old tag, the host had not begun the body when word
+  15 was read, so every body word read is old. If word 0 shows the new tag, the
+  whole rewrite had finished before word 0 was read. Any other mix shows
+  unequal tags and the block reads again, up to three re-fetches. A rewrite
+  therefore never yields mixed settings, even during the fetch.
+
+5.2 Tables
+----------
+
+Three tables, each ``fill_len + flat_len`` words, one word per fill or flattop
+sample in sample order. Word k holds the complex value for sample k.
+
+========  ====================  ========================================
+table     format                used when
+========  ====================  ========================================
+SP        Q1.(DATA_W-1)         ``fb_en``
+GAIN      Q9.(DATA_W-9)         ``fb_en``
+FF        Q1.(DATA_W-1)         ``ff_en``
+========  ====================  ========================================
+
+A table that is not used is neither fetched nor address-checked; its value
+reads as zero in the datapath.
+
+5.3 Capture buffers
+-------------------
+
+With ``cap_en``, every sample of fill, flattop and decay writes one word to the
+u buffer and one to the v buffer, at ``base + 8·k``:
+
+- u_k: the drive put on the DAC pins for sample k (zero in decay).
+- v_k: the calibrated detected field C·x_k of sample k, the value compared with
+  the set-point.
+
+Each component is sign-extended to its 32-bit lane.
+
+5.4 Status record
+-----------------
+
+Two words at ``status_base`` (16-byte aligned), written as one 2-beat INCR
+burst after every capture write of the pulse has its response.
+
+====  ========  ================  ================================================
+word  bits      field             meaning
+====  ========  ================  ================================================
+0     [31:0]    tag               tag of the descriptor the pulse ran (or read)
+0     [63:32]   pulse_count       accepted triggers since reset, this one included
+1     [15:0]    flags             bits below
+1     [31:16]   abort_index       first sample index suppressed by the abort
+1     [47:32]   sat_count         fill/flattop samples with any saturation
+1     [63:48]   ignored_trigs     triggers during this pulse, saturating
+====  ========  ================  ================================================
+
+===  ===============  ====================================================
+bit  flag             set when
+===  ===============  ====================================================
+0    done             the pulse ran to the end of decay without abort
+1    skipped          the pulse never started (descriptor rejected)
+2    aborted          the pulse started (or was waiting to) and was cut
+3    addr_err         descriptor address misaligned or out of range
+4    desc_bus_err     RRESP error on a descriptor beat
+5    torn             tags unequal after the last re-fetch
+6    len_err          lengths sum to zero or above MAX_SAMPLES
+7    align_err        a used base address misaligned or beyond AXI_AW
+8    late_start       not accepted and primed by the first sample
+9    underrun         prefetch FIFO empty at a fill or flattop tick
+10   rd_err           RRESP error on a table read
+11   wr_err           BRESP error on a capture write
+12   cap_overflow     capture FIFO full at a capture push
+13   interlock        interlock asserted in a run phase
+14   trig_ignored     at least one trigger was ignored
+15   saturated        ``sat_count`` is not zero
+===  ===============  ====================================================
+
+Flags are sticky within a pulse. After an abort only rd_err and wr_err can
+still be added (by responses that drain). ``abort_index`` is zero unless
+aborted is set. ``status_o`` holds the record of the last pulse together with
+``written`` (the record was written and answered OKAY) and ``wr_err`` (the
+status write was answered with an error).
+
+6. Number formats and arithmetic
+================================
+
+Notation: Qm.n is a two's complement number of m + n bits, m of them integer
+bits including the sign, LSB 2^-n. Every rounding is *round half up*:
+``round(x, s) = (x + 2^(s-1)) >> s`` with an arithmetic shift (floor), done on
+the exact integer. Every saturation clamps to the two's complement range of
+the target width and sets a saturation flag; nothing wraps. Products and sums
+before a rounding point are exact. ``kudu_round_sat`` is the one
+implementation of round-then-saturate; ``kudu_mul`` the one multiplier.
+
+With ``N = DATA_W``:
+
+===================  =============  ==========================  ==================================
+quantity             format         range                       resolution at N = 18
+===================  =============  ==========================  ==================================
+IF sample, I, Q,     Q1.(N-1)       [-1, 1)                     2^-17
+SP, FF, u0, ub,
+drive, v output
+C, D                 Q3.(N-3)       [-4, 4)                     2^-15
+GAIN                 Q9.(N-9)       [-256, 256)                 2^-9 (1/512)
+ω½T, F, Δω·T         E: 32-bit,     [-2^-3, 2^-3)               2^-34
+                     LSB 2^-34
+detuning slope       32-bit,        ±2^-15 per sample           2^-46 per sample
+                     LSB 2^-46
+detuning accum.      48-bit,        [-2^-3, 2^-3)               2^-50
+                     LSB 2^-50
+emulator state       Q2.(S-2),      [-2, 2)                     2^-30 at S = 32
+                     S = STATE_W
+===================  =============  ==========================  ==================================
+
+Requirement check at N = 18 and T = 1 µs: GAIN reaches ±255.99 at 1/512; C and
+D reach magnitude 2 with margin; the TESLA ω½T = 2π·217 Hz·1 µs =
+1.3635·10⁻³ is 23,423,913 LSB of 2^-34, that is 24.5 significant bits; F =
+10⁻⁴ is 1,717,987 LSB, 20.7 significant bits; Δω·T covers ±2^-3 (±19.9 kHz of
+detuning); a slope of 0.01 Hz/ms is 2π·10⁻¹¹ per sample, 4,421 LSB of 2^-46;
+the largest slope is 4,857 Hz/ms.
+
+6.1 Sample timer and IF phase
+-----------------------------
+
+A tick starts each sample. The first tick after reset has IF phase 0; each
+following tick advances the phase by one, modulo 4. The phase counter is free
+running and is never reset by a pulse. ``adc_strobe_o`` is the tick.
+``pre_tick`` is the cycle before each tick.
+
+6.2 IF mux and I/Q detector
+---------------------------
+
+At each tick the IF mux registers x_n: ``adc_data_i`` when the active
+descriptor's ``det_emu`` is 0, else the emulator's IF sample. With IF phase p of
+sample n, the detector forms (I, Q) from the newest two samples, x_n and
+x_(n-1):
+
+=====  ===================  ===================
+p      I                    Q
+=====  ===================  ===================
+0      x_n                  x_(n-1)
+1      x_(n-1)              −x_n
+2      −x_n                 −x_(n-1)
+3      −x_(n-1)             x_n
+=====  ===================  ===================
+
+Negation saturates: −(−2^(N-1)) gives 2^(N-1) − 1. This is the exact inverse
+of the up-conversion of 6.6 for a constant phasor: an IF signal
+x_n = I·cos(nπ/2) − Q·sin(nπ/2) gives back (I, Q). The detector runs at every
+tick, in and between pulses; its history is x_(n-1) whatever pulse it came
+from.
+
+6.3 Controller path
+-------------------
+
+Per sample, from the detector output x = (I, Q) and the table entry
+(SP, GAIN, FF) of this sample:
+
+============  ======================================================  ===============
+step          integer operation (exact unless stated)                 result
+============  ======================================================  ===============
+calibrate     y = sat_N(round(C·x, N−3)), complex product             Q1.(N-1)
+error         e = sat_N(SP − y) when fb_en, else 0                    Q1.(N-1)
+gain          g = round(GAIN·e, N−9)                                  exact, N+10 bits
+feed-forward  w = sat_N(g + (ff_en ? FF : 0))                         Q1.(N-1)
+input cal.    z = round(D·w, N−3)                                     exact, N+4 bits
+offset        u' = sat_N(z + u0)                                      Q1.(N-1)
+drive         DAC = drive_en ? u' : 0                                 Q1.(N-1)
+============  ======================================================  ===============
+
+A complex product (a_r + i·a_i)(b_r + i·b_i) is formed exactly as
+a_r·b_r − a_i·b_i and a_r·b_i + a_i·b_r before its rounding. Saturation
+points, each per component: y, e, w, u'. The sample's saturation flag is the
+OR of all eight; ``sat_count`` counts the fill and flattop samples (drive_en)
+whose flag is set. With GAIN = ±250 and any error above 1/250 of full scale,
+w clips to full scale and the drive stays at full scale with the sign of
+D·w: it never wraps.
+
+The path is a fixed pipeline around one shared complex multiplier
+(``kudu_cmul``: four ``kudu_mul`` and one add stage, latency 3), used three
+times per sample: for C, GAIN and D. No stage holds more than one partial
+product of an 18×18 multiply or one add of at most 38 bits followed by a
+saturation select. The latency from ``adc_strobe_o`` to ``dac_update_o`` is a
+constant ``L_CTRL`` of at most 32 cycles, the same every sample.
+
+``drive_en`` is the sample role of 8.3, taken at the DAC update. When the
+sequencer forces drive off (abort), the DAC outputs go to zero at once, not at
+the next update, and stay zero until the next pulse starts.
+
+6.4 Emulator: Eq. (3) in the delta form
+---------------------------------------
+
+The emulator implements v_k = E_k·v_(k-1) + F·(u_k − ub_k) with
+E_k = (1 − ω½T) + iΔω_kT, computed as
+
+  v_k = v_(k-1) + (−ω½T + iΔω_kT)·v_(k-1) + F·(u_k − ub_k)
+
+so that the small ω½T·v term is formed at full precision instead of being lost
+in a product with (1 − ω½T). With S = STATE_W, SF = S − 2 state fraction bits,
+a = ω½T, d = Δω_kT, (Fr, Fi) = F (all E format), state (vr, vi) and
+er = ur − ubr, ei = ui − ubi (exact, N + 1 bits):
+
+  Sr = vr·2^34 − a·vr − d·vi + (Fr·er − Fi·ei)·2^(SF−N+1)
+
+  Si = vi·2^34 − a·vi + d·vr + (Fr·ei + Fi·er)·2^(SF−N+1)
+
+  vr ← sat_S(round(Sr, 34)),   vi ← sat_S(round(Si, 34))
+
+Sr and Si are exact integers with LSB 2^-(34+SF), at most 70 bits wide. The
+output to the IF mux and the monitor is v rounded to DATA_W:
+``v_out = sat_N(round(v, SF − N + 1))``.
+
+Update schedule: the emulator takes u_k at sample k's DAC update and finishes
+within 64 cycles. It uses one pipelined 18×18 multiplier (``kudu_mul``, two at
+most): each 32-bit operand is split into a signed upper and an unsigned lower
+16-bit part, so each real product is four partial products; the accumulation
+is split so that no stage adds more than 36 bits with a registered carry.
+
+Inputs per sample:
+
+- drive u_k: the DAC value of sample k when ``emu_ext`` is 0, else
+  ``ext_drive_*_i`` taken at the DAC update, in both cases zero unless the
+  sample's ``drive_en`` is set (decay, between pulses and after an abort the
+  emulator sees u = 0);
+- beam ub_k: the descriptor's ub when the sample's ``beam`` role is set
+  (sample index in [ub_start, ub_start + ub_len) of a running, not aborted
+  pulse), else zero;
+- d = Δω_kT from the detuning generator; a, F from the active descriptor.
+
+State clear: the update of a pulse's first sample starts from v_(k-1) = 0, so
+v_0 = F·(u_0 − ub_0) rounded. Between pulses the emulator keeps updating every
+sample with u = 0 and ub = 0 on the last active parameters; after reset, all
+zero, it stays at zero.
+
+Guard bits. For the TESLA cavity (f½ ≈ 217 Hz, T = 1 µs) ω½T = 1.3635·10⁻³.
+In decay each step subtracts ω½T·v, rounded to the state LSB. A state with the
+output's own LSB (2^-17) stops decaying when ω½T·|v| falls below half an LSB,
+at |v| ≈ 0.5/ω½T = 367 LSB (0.28 % of full scale), and its error against
+double precision then grows to hundreds of LSB. With STATE_W = 32 the state LSB
+is 2^-30, 2^13 times finer: the stall sits at 367 state LSB = 0.045 output LSB,
+below the output's resolution, and the decay follows |v_0|·exp(−ω½kT). The
+model self-check ``decay_stall`` in ``make test`` measures both cases.
+
+6.5 Detuning generator
+----------------------
+
+The broken line of the reference paper (section 4.2): one slope in fill, one
+in flattop, held in decay and between pulses. A 48-bit accumulator ``acc`` with
+LSB 2^-50:
+
+- at a pulse's first sample: acc = detune_start·2^16;
+- at each later sample of the pulse: acc = sat_48(acc + slope·2^4), with the
+  fill slope for a fill sample, the flattop slope for a flattop sample, no step
+  for a decay sample;
+- between pulses acc holds.
+
+The emulator uses Δω_kT = floor(acc / 2^16), the E-format value (truncation,
+at most one LSB of 2^-34 low). After reset acc = 0.
+
+6.6 IF up-conversion
+--------------------
+
+The emulator's IF sample for tick n, with IF phase p of that tick, comes from
+the latest output v_out = (vI, vQ), that of the sample before:
+
+=====  ======================
+p      IF sample
+=====  ======================
+0      vI
+1      −vQ
+2      −vI
+3      vQ
+=====  ======================
+
+Negation saturates as in 6.2. The emulator recomputes its IF output after each
+update, for the phase of the next tick, and holds it until then (``emu_if_o``).
+
+7. Sample timeline
+==================
+
+Cycle 0 is the tick of sample k; L = L_CTRL.
+
+::
+
+   cycle:     0     1     2   ...   L    L+1  ...  ≤L+64   ...  DIV-1   DIV
+   tick       ▔▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁ ▔
+   pre_tick   ▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▁▔▔▔▔▔ ▁
+   x_k reg    ══X═══════════════════════════════════════════════════════ X
+   role       ══X═════════════════════════════════════════════════════════ X
+   FIFO pop   ▔ (fill, flattop)
+   detector        ══X══ (I,Q)_k
+   ctrl path             ══════════╗
+   dac_update                      ▔    (DAC pins = u'_k, capture push)
+   emulator                        ═══════════════╗
+   emu_v_valid                                    ▔  (v_k, emu_if_o for k+1)
+   active load                                                ▔ (before sample 0)
+
+- cycle 0: ``adc_strobe_o``; the IF mux registers x_k; the sequencer updates the
+  sample role; a fill or flattop sample pops its table entry.
+- cycle L: ``dac_update_o``; the capture FIFO takes (u_k, v_k) when the role has
+  ``capture``; the emulator takes u_k.
+- by cycle L + 64: the emulator's v_k, its monitor strobe and the IF sample for
+  tick k+1.
+- cycle SAMPLE_DIV − 1 (pre-tick): before a pulse's first sample the shadow
+  descriptor is copied whole into the active set, so sample 0 and everything
+  after it, including the IF mux select, runs on the new settings and nothing
+  before it does.
+
+8. Pulse life cycle
+===================
+
+8.1 Phases
+----------
+
+::
+
+   idle ─trigger─► fetch ──accepted──► wait-start ──first tick──► fill ─► flattop ─► decay ─┐
+     ▲              │ torn: re-fetch (≤ 3)   │ not primed / not accepted:                   │
+     │              │                        │ abort (late start)                            ▼
+     │              └ rejected ─────────────────────── skip ────────────────────────────► drain
+     │                                                                                      │
+     │   any of fetch … decay: underrun, bus error, capture overflow, interlock → abort ───►│
+     │                                                                                      ▼
+     └──────────────────────────────── done (irq) ◄──────────────── status ◄───────────────┘
+
+- A trigger is a synchronized rising edge of ``trig_i``. In idle with
+  ``cfg_i.enable`` set it samples ``cfg_i``, counts the pulse and starts it;
+  in any other phase it is ignored and counted in this pulse's
+  ``ignored_trigs``. Triggers in idle with enable clear are dropped.
+- At the trigger the descriptor address is checked (128-byte aligned, below
+  2^AXI_AW); a bad one skips the pulse with addr_err.
+- Fetch: one 16-beat burst; on equal tags the descriptor is validated and, if
+  valid, accepted into the shadow set; the prefetch starts at once.
+- Wait-start: the first sample is the ``start_delay``-th tick after the
+  trigger's synchronized edge (ticks in the edge's own cycle do not count).
+  At the pre-tick before it the sequencer checks that the descriptor is
+  accepted and the prefetch FIFO is primed (16 entries, or all the pulse's
+  table entries if fewer). If so it loads the active set; else the pulse
+  aborts with late_start and abort_index 0.
+- Fill, flattop, decay: ``fill_len``, ``flat_len``, ``decay_len`` samples; a
+  zero-length phase is passed over. Sample index k runs from 0 at the first
+  sample through the end of decay.
+- Drain: after the last sample's DAC update (normal end) the capture writer
+  writes out its remainder; after an abort the block issues no new request,
+  takes every outstanding R beat and B response and completes every W burst
+  already started, discarding capture data not yet in a burst.
+- Status: the status record is written when its address is valid (not for
+  addr_err, desc_bus_err, torn, nor when align_err came from the status
+  address itself, nor for a late start before acceptance). ``status_o`` is
+  updated in every case.
+- Done: ``irq_o`` rises (if ``irq_en`` was set at the trigger) after the status
+  write's response, or at once when no status write was made. It stays high
+  until ``irq_ack_i``; a new completion in the same cycle as the ack wins. The
+  sequencer returns to idle in the next cycle and can take a new trigger while
+  ``irq_o`` is still high.
+
+8.2 Errors
+----------
+
+=============================  =================  ======================  ============  ====================  ===================
+condition                      detected by        drive                   pulse         flags                 status written
+=============================  =================  ======================  ============  ====================  ===================
+descriptor address bad         sequencer          0                       skipped       skipped, addr_err     no (status_o only)
+RRESP error, descriptor        descriptor fetch   0                       skipped       skipped, desc_bus_err no
+tags unequal after 3 re-reads  descriptor fetch   0                       skipped       skipped, torn         no
+lengths sum 0 or > MAX_SAMPLES descriptor fetch   0                       skipped       skipped, len_err      yes, if status ok
+used address bad (8.4)         descriptor fetch   0                       skipped       skipped, align_err    yes, if status ok
+not primed at first tick       sequencer          0                       aborted       aborted, late_start   yes, if accepted
+FIFO empty at fill/flat tick   sequencer          0 from that sample      aborted       aborted, underrun     yes
+RRESP error, table read        AXI master         0 at once               aborted       aborted, rd_err       yes
+BRESP error, capture write     capture writer     0 at once               aborted       aborted, wr_err       yes
+capture FIFO full at push      capture writer     0 at once               aborted       aborted, cap_overflow yes
+interlock_i asserted           sequencer          0 ≤ 4 cycles after sync aborted       aborted, interlock    yes, if accepted
+trigger while not idle         sequencer          unchanged               unaffected    trig_ignored, count   yes
+drive beyond full scale        controller path    saturated               continues     saturated, count      yes
+BRESP error, status write      capture writer     0                       —             status_o.wr_err       —
+=============================  =================  ======================  ============  ====================  ===================
+
+When both len_err and align_err hold, both flags are set. A pulse whose status
+record is not written still updates ``status_o`` and still raises the
+interrupt.
+
+Abort index. The abort takes effect at once: the role bits ``drive_en``,
+``capture`` and ``beam`` of the current sample clear in the cycle after the
+cause, and ``force_zero`` clears the DAC outputs. An abort registered before
+the current sample's DAC update suppresses that sample (abort_index = k); an
+abort in or after the cycle of its DAC update suppresses from the next one
+(abort_index = k + 1). An underrun at the tick of sample k gives k.
+
+Reset in the middle of a pulse returns every unit to idle with drive zero; the
+AXI memory side is reset with the block, as AXI requires.
+
+8.3 Sample role
+---------------
+
+The sequencer updates a registered ``sample_role_t`` at each tick edge, for
+the sample starting at that tick; it holds until the next tick:
+
+============  ===========================================================
+field         set when
+============  ===========================================================
+active        the sample is fill, flattop or decay of a pulse, not aborted
+first         sample index 0 (with active)
+slope         SlopeFill in fill, SlopeFlat in flattop, else SlopeNone
+drive_en      fill or flattop, not aborted
+capture       active and cap_en
+beam          active and index in [ub_start, ub_start + ub_len)
+index         sample index k
+============  ===========================================================
+
+An abort clears active, drive_en, capture and beam at once.
+
+8.4 Validation
+--------------
+
+With n_tab = fill_len + flat_len and n_all = n_tab + decay_len:
+
+- len_err: n_all = 0 or n_all > MAX_SAMPLES.
+- align_err: any used base not 8-byte aligned, or its buffer's last byte at or
+  above 2^AXI_AW: SP and GAIN (n_tab words) when fb_en, FF (n_tab words) when
+  ff_en, u and v capture (n_all words) when cap_en; or the status base not
+  16-byte aligned or its record beyond 2^AXI_AW (then status_ok is clear).
+
+9. AXI4 subset and traffic
+==========================
+
+- INCR bursts only, AxSIZE = 3 (8 bytes), all write strobes set, ID 0 in both
+  directions, AxLOCK = 0, AxQOS = 0, AxCACHE and AxPROT from ``cfg_i``.
+- Bursts are at most BURST_LEN beats and never cross a 4 KB boundary.
+- Responses come in order per direction; R beats are steered by an in-order
+  queue recording which client and stream each burst belongs to.
+- RREADY and BREADY are always high. A read burst is issued only when its
+  beats have space reserved in the prefetch FIFO (or the descriptor buffer),
+  so no R beat ever waits.
+- A write burst's AW is issued only when all its data is in the capture FIFO;
+  W beats follow without gaps in data availability.
+- At most 4 read bursts and 4 write bursts are outstanding.
+- Per sample: three table words in (24 bytes) and two capture words out (16
+  bytes), 40 bytes against about 4,000 bytes of bus capacity per microsecond;
+  16 FIFO entries ride out a 16 µs read stall; the 16-entry capture FIFO the
+  same on the write side.
+
+10. Unit interfaces
+===================
+
+All units take ``clk_i`` and ``rst_ni``. Strobes are one cycle wide.
+Control flops are reset; datapath flops may go unreset where a reset valid
+qualifies them.
+
+``kudu_sample_timer #(SAMPLE_DIV)``
+  ``tick_o``, ``pre_tick_o``, ``if_phase_o[1:0]`` (phase of the sample whose
+  tick is this cycle or the latest before it). The first tick is
+  ``SAMPLE_DIV`` cycles after reset release.
+
+``kudu_sync #(WIDTH, RESET_VALUE)``
+  ``d_i``, ``q_o``: two flops.
+
+``kudu_storage #(WIDTH, DEPTH)``
+  ``we_i``, ``waddr_i``, ``wdata_i``, ``raddr_i``, ``rdata_o`` (combinational
+  read). Flops, unreset.
+
+``kudu_fifo #(WIDTH, DEPTH)``
+  ``flush_i``, ``push_i``, ``data_i``, ``full_o``, ``pop_i``, ``data_o`` (head),
+  ``empty_o``, ``count_o``. Push when full and pop when empty are ignored and
+  asserted against.
+
+``kudu_round_sat #(IN_W, SHIFT, OUT_W)``, ``kudu_mul #(A_W, B_W)``
+  As in section 6; ``kudu_mul`` latency 2.
+
+``kudu_cmul #(A_W, B_W)``
+  ``valid_i``, ``a_re_i``, ``a_im_i``, ``b_re_i``, ``b_im_i``; ``valid_o``,
+  ``p_re_o``, ``p_im_o`` (``A_W + B_W + 1`` bits, exact). Latency 3.
+
+``kudu_iq_detector #(DATA_W)``
+  ``valid_i``, ``x_i``, ``phase_i``; ``valid_o``, ``i_o``, ``q_o``; latency 1.
+
+``kudu_ctrl_path #(DATA_W)``
+  ``tick_i``; ``tab_pop_i``, ``tab_sp_*_i``, ``tab_gain_*_i``, ``tab_ff_*_i``
+  (entry taken at the tick when popped); ``det_valid_i``, ``det_i_i``,
+  ``det_q_i``; ``fb_en_i``, ``ff_en_i``, ``c_*_i``, ``d_*_i``, ``u0_*_i``
+  (active set); ``drive_en_i`` (taken at the update); ``force_zero_i`` (level);
+  ``dac_update_o``, ``dac_i_o``, ``dac_q_o``, ``y_i_o``, ``y_q_o`` (v_k for
+  capture, valid at the update), ``sat_o`` (valid at the update).
+
+``kudu_detuning``
+  ``sample_i`` (one cycle after the tick, when the role is valid), ``first_i``,
+  ``slope_i`` (slope_sel_e), ``start_i``, ``fill_slope_i``, ``flat_slope_i``;
+  ``dw_o`` (E format).
+
+``kudu_emulator #(DATA_W, STATE_W)``
+  ``upd_i`` (the DAC update), ``first_i`` (start from zero state),
+  ``if_phase_i`` (phase of the current sample), ``drive_re_i``, ``drive_im_i``,
+  ``beam_re_i``, ``beam_im_i``, ``w_half_t_i``, ``dw_i``, ``f_re_i``,
+  ``f_im_i``; ``busy_o``, ``if_o`` (for the next tick), ``v_valid_o``,
+  ``v_re_o``, ``v_im_o``.
+
+``kudu_desc_fetch #(AXI_AW, MAX_SAMPLES)``
+  ``start_i``, ``addr_i``, ``abort_i``; read port (request ``valid``,
+  ``ready``, ``addr``, ``len``; beat ``valid``, ``data``, ``last``, ``err``);
+  ``done_o``, ``result_o`` (fetch_result_t); ``load_active_i``;
+  ``shadow_o``, ``active_o`` (desc_t).
+
+``kudu_prefetch #(AXI_AW, DATA_W, BURST_LEN)``
+  ``start_i`` (bases, ``n_entries_i``, ``fb_en_i``, ``ff_en_i`` taken here),
+  ``abort_i`` (level: issue nothing new); read port with a 2-bit stream tag;
+  ``pop_i``; ``entry_valid_o``, ``entry_*_o``, ``primed_o``.
+
+``kudu_capture #(AXI_AW, DATA_W, BURST_LEN)``
+  ``start_i`` (bases, ``n_samples_i``, ``cap_en_i``), ``flush_i``,
+  ``abort_i``; ``push_i`` with u and v; ``overflow_o``; write port (request
+  ``valid``, ``ready``, ``addr``, ``len``; data ``valid``, ``ready``, ``data``,
+  ``last``; response ``valid``, ``err``); ``stat_req_i``, ``stat_addr_i``,
+  ``stat_rec_i``, ``stat_done_o``, ``stat_err_o``; ``wr_err_o``; ``idle_o``.
+
+``kudu_axi_master #(AXI_AW, AXI_DW, AXI_IW, axi_req_t, axi_rsp_t)``
+  Two read ports (0 descriptor, 1 prefetch with stream tag), one write port;
+  ``cfg`` attributes; ``rd_idle_o``, ``wr_idle_o``, ``rd_err_o`` (port 1);
+  ``axi_req_o``, ``axi_rsp_i``.
+
+``kudu_sequencer #(AXI_AW, MAX_SAMPLES)``
+  Triggers, interlock, ``cfg_i``, ``tick_i``, ``pre_tick_i``,
+  ``dac_update_i``, ``sat_i``; descriptor fetch, prefetch and capture control
+  and status; ``role_o`` (sample_role_t), ``force_zero_o``, ``pop_o``,
+  ``load_active_o``, ``phase_o``, ``busy_o``, ``irq_o``, ``status_o``,
+  ``cfg_o`` (the sampled configuration).
+
+The port lists of each module's source are the reference; this section names
+what crosses between units.
+
+11. Verification
+================
+
+- The bit-true C++ model (``tb/model``) is written from this specification by
+  someone other than the RTL designers, and decides every expected value.
+- Unit tests (``tb/unit``) run each unit under Verilator with assertions on,
+  from random initial state, on fixed seeds, against the model.
+- The double-precision check (``tb/dp``) runs Eq. (3) in NumPy and
+  scipy.signal.lfilter and compares with the model's and the RTL emulator's
+  output: within 4 LSB of 18 bits.
+- The top-level harness (``tb/top``) runs the whole block against a C++ AXI4
+  memory model with seeded random latency and backpressure and a host model
+  that rewrites descriptors at random times, and checks every pulse sample for
+  sample.
+
+Measured figures and the targets they meet are printed by ``make test``:
+ADC strobe to DAC update in cycles (target at most 32), the emulator's worst
+error against double precision in LSB (at most 4), pulses with mixed settings
+over at least 200 mid-pulse rewrites (none), the longest read stall ridden out
+without underrun (16 µs).

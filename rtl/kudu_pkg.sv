@@ -1,0 +1,287 @@
+// kudu-llrf shared definitions: configuration struct, descriptor and status
+// record layouts, phase and sample-role types, default AXI4 struct types.
+package kudu_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Fixed number formats (see the specification, "Number formats")
+  // ---------------------------------------------------------------------------
+  localparam int unsigned LaneW = 32;           // one component of a 64-bit word
+  localparam int unsigned EFmtW = 32;           // omega_half*T, F, detuning start
+  localparam int unsigned EFmtFrac = 34;        // their LSB is 2^-34
+  localparam int unsigned SlopeW = 32;          // detuning slopes
+  localparam int unsigned SlopeFrac = 46;       // slope LSB is 2^-46 per sample
+  localparam int unsigned DetAccW = 48;         // detuning accumulator
+  localparam int unsigned DetAccFrac = 50;      // accumulator LSB is 2^-50
+  localparam int unsigned CalFracLoss = 3;      // C, D: Q3.(DATA_W-3)
+  localparam int unsigned GainFracLoss = 9;     // GAIN: Q9.(DATA_W-9)
+  localparam int unsigned StateIntBits = 2;     // emulator state: Q2.(STATE_W-2)
+
+  // ---------------------------------------------------------------------------
+  // Memory layouts
+  // ---------------------------------------------------------------------------
+  localparam int unsigned WordBytes = 8;        // AXI_DW = 64
+  localparam int unsigned DescWords = 16;
+  localparam int unsigned DescBytes = DescWords * WordBytes;  // 128, also its alignment
+  localparam int unsigned StatusWords = 2;
+  localparam int unsigned StatusBytes = StatusWords * WordBytes;  // 16, also its alignment
+  localparam int unsigned SampleIdxW = 16;
+  localparam int unsigned LenW = 16;
+
+  // Descriptor word indices
+  localparam int unsigned DwTagFlags = 0;
+  localparam int unsigned DwLengths = 1;
+  localparam int unsigned DwSpGain = 2;
+  localparam int unsigned DwFfUcap = 3;
+  localparam int unsigned DwVcapStatus = 4;
+  localparam int unsigned DwC = 5;
+  localparam int unsigned DwD = 6;
+  localparam int unsigned DwU0 = 7;
+  localparam int unsigned DwF = 8;
+  localparam int unsigned DwWhalfDetune = 9;
+  localparam int unsigned DwSlopes = 10;
+  localparam int unsigned DwUb = 11;
+  localparam int unsigned DwUbWindow = 12;
+  localparam int unsigned DwTagLast = 15;
+
+  // Flag bits in descriptor word 0 (bit positions within the word)
+  localparam int unsigned DfFbEn = 32;          // feedback: SP and GAIN tables used
+  localparam int unsigned DfFfEn = 33;          // feed-forward: FF table used
+  localparam int unsigned DfCapEn = 34;         // capture u_k and v_k
+  localparam int unsigned DfDetEmu = 35;        // detector input: 0 ADC pins, 1 emulator
+  localparam int unsigned DfEmuExt = 36;        // emulator drive: 0 controller, 1 ext pins
+
+  // A complex value as it sits in one 64-bit word: real part in bits [31:0].
+  // Data-width fields use the low DATA_W bits of each lane.
+  typedef struct packed {
+    logic [LaneW-1:0] im;
+    logic [LaneW-1:0] re;
+  } lane_cplx_t;
+
+  // The descriptor, decoded. The active register set and its shadow hold this.
+  typedef struct packed {
+    logic [31:0]            tag;
+    logic                   fb_en;
+    logic                   ff_en;
+    logic                   cap_en;
+    logic                   det_emu;
+    logic                   emu_ext;
+    logic [LenW-1:0]        fill_len;
+    logic [LenW-1:0]        flat_len;
+    logic [LenW-1:0]        decay_len;
+    logic [31:0]            sp_base;
+    logic [31:0]            gain_base;
+    logic [31:0]            ff_base;
+    logic [31:0]            ucap_base;
+    logic [31:0]            vcap_base;
+    logic [31:0]            status_base;
+    lane_cplx_t             c;
+    lane_cplx_t             d;
+    lane_cplx_t             u0;
+    lane_cplx_t             f;
+    logic [EFmtW-1:0]       w_half_t;
+    logic [EFmtW-1:0]       detune_start;
+    logic [SlopeW-1:0]      fill_slope;
+    logic [SlopeW-1:0]      flat_slope;
+    lane_cplx_t             ub;
+    logic [SampleIdxW-1:0]  ub_start;
+    logic [SampleIdxW-1:0]  ub_len;
+  } desc_t;
+
+  typedef logic [DescWords*64-1:0] desc_raw_t;  // word w at bits [64*w +: 64]
+
+  function automatic logic [63:0] desc_word(input desc_raw_t raw, input int unsigned w);
+    return raw[64*w+:64];
+  endfunction
+
+  function automatic desc_t desc_decode(input desc_raw_t raw);
+    desc_t d;
+    logic [63:0] w0, w1, w2, w3, w4, w9, w10, w12;
+    w0 = desc_word(raw, DwTagFlags);
+    w1 = desc_word(raw, DwLengths);
+    w2 = desc_word(raw, DwSpGain);
+    w3 = desc_word(raw, DwFfUcap);
+    w4 = desc_word(raw, DwVcapStatus);
+    w9 = desc_word(raw, DwWhalfDetune);
+    w10 = desc_word(raw, DwSlopes);
+    w12 = desc_word(raw, DwUbWindow);
+    d.tag = w0[31:0];
+    d.fb_en = w0[DfFbEn];
+    d.ff_en = w0[DfFfEn];
+    d.cap_en = w0[DfCapEn];
+    d.det_emu = w0[DfDetEmu];
+    d.emu_ext = w0[DfEmuExt];
+    d.fill_len = w1[15:0];
+    d.flat_len = w1[31:16];
+    d.decay_len = w1[47:32];
+    d.sp_base = w2[31:0];
+    d.gain_base = w2[63:32];
+    d.ff_base = w3[31:0];
+    d.ucap_base = w3[63:32];
+    d.vcap_base = w4[31:0];
+    d.status_base = w4[63:32];
+    d.c = desc_word(raw, DwC);
+    d.d = desc_word(raw, DwD);
+    d.u0 = desc_word(raw, DwU0);
+    d.f = desc_word(raw, DwF);
+    d.w_half_t = w9[31:0];
+    d.detune_start = w9[63:32];
+    d.fill_slope = w10[31:0];
+    d.flat_slope = w10[63:32];
+    d.ub = desc_word(raw, DwUb);
+    d.ub_start = w12[15:0];
+    d.ub_len = w12[31:16];
+    return d;
+  endfunction
+
+  // Status record, 16 bytes: word 0 is bits [63:0], word 1 bits [127:64].
+  typedef struct packed {
+    logic [15:0] ignored_trigs;   // word 1 [63:48], saturating
+    logic [15:0] sat_count;       // word 1 [47:32], saturating
+    logic [15:0] abort_index;     // word 1 [31:16]
+    logic [15:0] flags;           // word 1 [15:0], bits below
+    logic [31:0] pulse_count;     // word 0 [63:32]
+    logic [31:0] tag;             // word 0 [31:0]
+  } status_rec_t;
+
+  localparam int unsigned SfDone = 0;
+  localparam int unsigned SfSkipped = 1;
+  localparam int unsigned SfAborted = 2;
+  localparam int unsigned SfAddrErr = 3;
+  localparam int unsigned SfDescBusErr = 4;
+  localparam int unsigned SfTorn = 5;
+  localparam int unsigned SfLenErr = 6;
+  localparam int unsigned SfAlignErr = 7;
+  localparam int unsigned SfLateStart = 8;
+  localparam int unsigned SfUnderrun = 9;
+  localparam int unsigned SfRdErr = 10;
+  localparam int unsigned SfWrErr = 11;
+  localparam int unsigned SfCapOverflow = 12;
+  localparam int unsigned SfInterlock = 13;
+  localparam int unsigned SfTrigIgnored = 14;
+  localparam int unsigned SfSaturated = 15;
+
+  // What status_o holds after each pulse.
+  typedef struct packed {
+    status_rec_t rec;
+    logic        written;         // the record was written to memory and answered OKAY
+    logic        wr_err;          // the status write was answered with an error
+  } status_t;
+
+  // ---------------------------------------------------------------------------
+  // Run-time configuration, sampled at each accepted trigger
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic        enable;          // accept triggers
+    logic        irq_en;          // raise irq_o at the end of each pulse
+    logic [31:0] desc_addr;       // descriptor address, 128-byte aligned
+    logic [15:0] start_delay;     // sample ticks from trigger to first sample (0 acts as 1)
+    logic [3:0]  rd_cache;        // ARCACHE
+    logic [2:0]  rd_prot;         // ARPROT
+    logic [3:0]  wr_cache;        // AWCACHE
+    logic [2:0]  wr_prot;         // AWPROT
+  } cfg_t;
+
+  // ---------------------------------------------------------------------------
+  // Pulse phases, sample roles, fetch results
+  // ---------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    PhIdle      = 4'd0,
+    PhFetch     = 4'd1,
+    PhWaitStart = 4'd2,
+    PhFill      = 4'd3,
+    PhFlattop   = 4'd4,
+    PhDecay     = 4'd5,
+    PhDrain     = 4'd6,
+    PhStatus    = 4'd7,
+    PhDone      = 4'd8
+  } phase_e;
+
+  typedef enum logic [1:0] {
+    SlopeNone = 2'd0,
+    SlopeFill = 2'd1,
+    SlopeFlat = 2'd2
+  } slope_sel_e;
+
+  // Role of the current sample; the sequencer updates it at each tick edge.
+  typedef struct packed {
+    logic                  active;    // fill, flattop or decay of a pulse, not aborted
+    logic                  first;     // sample index 0 of a pulse
+    slope_sel_e            slope;     // detuning slope of this sample
+    logic                  drive_en;  // fill or flattop, not aborted
+    logic                  capture;   // active and capture enabled
+    logic                  beam;      // active and inside the beam-loading window
+    logic [SampleIdxW-1:0] index;     // sample index within the pulse
+  } sample_role_t;
+
+  typedef struct packed {
+    logic bus_err;    // RRESP error on a descriptor beat
+    logic torn;       // tags unequal after the last re-fetch
+    logic len_err;    // lengths sum to zero or above MAX_SAMPLES
+    logic align_err;  // a used base address misaligned or its buffer beyond AXI_AW
+    logic status_ok;  // the status address is aligned and in range
+  } fetch_result_t;
+
+  localparam int unsigned DescRefetches = 3;    // re-fetches after the first read
+
+  // ---------------------------------------------------------------------------
+  // Default AXI4 struct types (AXI_AW = 32, AXI_DW = 64, AXI_IW = 4)
+  // ---------------------------------------------------------------------------
+  localparam int unsigned AxiAwDefault = 32;
+  localparam int unsigned AxiDwDefault = 64;
+  localparam int unsigned AxiIwDefault = 4;
+
+  localparam logic [1:0] AxiBurstIncr = 2'b01;
+  localparam logic [1:0] AxiRespOkay = 2'b00;
+
+  typedef struct packed {
+    logic [AxiIwDefault-1:0] id;
+    logic [AxiAwDefault-1:0] addr;
+    logic [7:0]              len;
+    logic [2:0]              size;
+    logic [1:0]              burst;
+    logic                    lock;
+    logic [3:0]              cache;
+    logic [2:0]              prot;
+    logic [3:0]              qos;
+  } axi_ax_t;
+
+  typedef struct packed {
+    logic [AxiDwDefault-1:0]   data;
+    logic [AxiDwDefault/8-1:0] strb;
+    logic                      last;
+  } axi_w_t;
+
+  typedef struct packed {
+    logic [AxiIwDefault-1:0] id;
+    logic [1:0]              resp;
+  } axi_b_t;
+
+  typedef struct packed {
+    logic [AxiIwDefault-1:0] id;
+    logic [AxiDwDefault-1:0] data;
+    logic [1:0]              resp;
+    logic                    last;
+  } axi_r_t;
+
+  typedef struct packed {
+    axi_ax_t aw;
+    logic    aw_valid;
+    axi_w_t  w;
+    logic    w_valid;
+    logic    b_ready;
+    axi_ax_t ar;
+    logic    ar_valid;
+    logic    r_ready;
+  } axi_req_t;
+
+  typedef struct packed {
+    logic   aw_ready;
+    logic   w_ready;
+    axi_b_t b;
+    logic   b_valid;
+    logic   ar_ready;
+    axi_r_t r;
+    logic   r_valid;
+  } axi_rsp_t;
+
+endpackage

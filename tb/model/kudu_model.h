@@ -1,0 +1,190 @@
+// Bit-true reference model of the kudu-llrf per-sample path and pulse phasing.
+// Written from the specification; every expected value of the tests comes from here.
+#pragma once
+
+#include <cstdint>
+#include <vector>
+
+namespace kudu {
+
+struct Config {
+  int data_w = 18;   // DATA_W
+  int state_w = 32;  // STATE_W
+};
+
+struct Cplx {
+  int64_t re = 0;
+  int64_t im = 0;
+  bool operator==(const Cplx& other) const { return re == other.re && im == other.im; }
+  bool operator!=(const Cplx& other) const { return !(*this == other); }
+};
+
+// ---------------------------------------------------------------------------
+// Arithmetic of section 6
+// ---------------------------------------------------------------------------
+// floor((value + 2^(shift-1)) / 2^shift); shift 0 returns value.
+__int128 round_half_up(__int128 value, int shift);
+// Clamp to a width-bit two's complement range; sets *clipped (if given) when it clamps.
+int64_t saturate(__int128 value, int width, bool* clipped = nullptr);
+// Saturating negation at width bits.
+int64_t neg_sat(int64_t value, int width);
+// Sign-extend the low width bits of raw.
+int64_t sign_extend(uint64_t raw, int width);
+
+// ---------------------------------------------------------------------------
+// Descriptor (section 5.1)
+// ---------------------------------------------------------------------------
+struct Descriptor {
+  uint32_t tag = 0;
+  bool fb_en = false, ff_en = false, cap_en = false, det_emu = false, emu_ext = false;
+  uint32_t fill_len = 0, flat_len = 0, decay_len = 0;
+  uint32_t sp_base = 0, gain_base = 0, ff_base = 0, ucap_base = 0, vcap_base = 0, status_base = 0;
+  Cplx c, d, u0;              // data-width fields, sign-extended
+  Cplx f;                     // E format
+  int64_t w_half_t = 0;       // E format, signed 32-bit
+  int64_t detune_start = 0;   // E format
+  int64_t fill_slope = 0;     // LSB 2^-46, signed 32-bit
+  int64_t flat_slope = 0;
+  Cplx ub;                    // data width
+  uint32_t ub_start = 0, ub_len = 0;
+
+  uint32_t n_tab() const { return fill_len + flat_len; }
+  uint32_t n_all() const { return fill_len + flat_len + decay_len; }
+};
+
+Descriptor decode_descriptor(const uint64_t words[16], const Config& cfg);
+// Words 13 and 14 are written as zero; both tags from d.tag.
+void encode_descriptor(const Descriptor& d, uint64_t words[16]);
+
+struct FetchResult {
+  bool bus_err = false, torn = false, len_err = false, align_err = false, status_ok = false;
+  bool ok() const { return !bus_err && !torn && !len_err && !align_err; }
+};
+// Validation of section 8.4 (no bus error or tear here).
+FetchResult validate_descriptor(const Descriptor& d, int max_samples, int axi_aw);
+
+// Table and capture word packing (sections 5.2, 5.3).
+uint64_t pack_cplx(const Cplx& v);            // components sign-extended to 32-bit lanes
+Cplx unpack_cplx(uint64_t word, int width);   // low width bits of each lane
+
+// ---------------------------------------------------------------------------
+// Units
+// ---------------------------------------------------------------------------
+struct TableEntry {
+  Cplx sp, gain, ff;
+};
+
+// IF up-conversion of section 6.6.
+int64_t upconvert(const Cplx& v_out, int phase, int data_w);
+
+class Detector {  // section 6.2
+ public:
+  explicit Detector(const Config& cfg);
+  void reset();                          // x_(n-1) = 0
+  Cplx step(int64_t x, int phase);       // returns (I, Q) of sample n
+ private:
+  Config cfg_;
+  int64_t prev_ = 0;
+};
+
+struct CtrlResult {
+  Cplx y;      // calibrated field, captured as v_k
+  Cplx e;      // error
+  Cplx w;      // after GAIN and FF
+  Cplx u;      // u' before drive gating
+  bool sat = false;
+};
+// Section 6.3, one sample; coefficients from the active descriptor.
+CtrlResult controller(const Config& cfg, const Descriptor& active, const TableEntry& entry,
+                      const Cplx& iq);
+
+class Detuning {  // section 6.5
+ public:
+  void reset();                                      // acc = 0
+  void first(const Descriptor& active);              // acc = start * 2^16
+  void step(int slope_sel, const Descriptor& active); // 0 none, 1 fill, 2 flattop
+  int64_t dw() const;                                // floor(acc / 2^16)
+  int64_t acc() const { return acc_; }
+ private:
+  int64_t acc_ = 0;
+};
+
+class Emulator {  // section 6.4
+ public:
+  explicit Emulator(const Config& cfg);
+  void reset();
+  // One update; clear_first starts from zero state (a pulse's first sample).
+  void update(const Descriptor& active, int64_t dw, const Cplx& drive, const Cplx& beam,
+              bool clear_first);
+  Cplx state() const { return state_; }
+  Cplx out() const;                       // rounded to DATA_W
+  int64_t if_sample(int phase) const { return upconvert(out(), phase, cfg_.data_w); }
+ private:
+  Config cfg_;
+  Cplx state_;
+};
+
+// ---------------------------------------------------------------------------
+// Whole per-sample path, tick by tick, with pulse phasing (sections 7 and 8)
+// ---------------------------------------------------------------------------
+enum class Role { Idle, Fill, Flattop, Decay };
+
+struct TickIn {
+  int64_t adc = 0;   // adc_data_i at this tick
+  Cplx ext;          // ext_drive pins at this sample's DAC update
+};
+
+struct TickOut {
+  int phase = 0;          // IF phase of this tick
+  int64_t x = 0;          // IF mux output
+  Cplx iq;                // detector output
+  CtrlResult ctrl;        // controller internals
+  Role role = Role::Idle;
+  int index = -1;         // sample index in the pulse, -1 between pulses
+  bool aborted = false;   // suppressed by an abort
+  bool drive_en = false;
+  Cplx dac;               // DAC pins after this sample's update
+  bool sat_counted = false;  // counts in sat_count
+  bool capture = false;   // writes (cap_u, cap_v)
+  Cplx cap_u, cap_v;
+  Cplx emu_drive, emu_beam;
+  int64_t dw = 0;
+  Cplx emu_v;             // emulator output after this sample's update (emu_v_*_o)
+  int64_t emu_if_next = 0;  // emu_if_o for the next tick
+};
+
+class Model {
+ public:
+  explicit Model(const Config& cfg);
+  void reset();  // as after rst_ni: active set zero, detector and emulator cleared, phase 0 next
+
+  // Arm a pulse whose first sample is the n-th tick from now (n >= 1: the next tick is 1).
+  // The descriptor becomes active just before that tick; tables hold n_tab entries.
+  void arm_pulse(const Descriptor& d, const std::vector<TableEntry>& tables, int ticks_until_first);
+  // Suppress every sample of the armed or running pulse from sample index k on.
+  void abort_from(int k);
+  bool pulse_running() const;   // armed or still inside fill, flattop or decay
+
+  TickOut tick(const TickIn& in);   // one sample
+
+  const Descriptor& active() const { return active_; }
+  int sat_count() const { return sat_count_; }  // of the current or last pulse
+
+ private:
+  Config cfg_;
+  Descriptor active_{};
+  Descriptor pending_{};
+  std::vector<TableEntry> tables_;
+  bool armed_ = false;
+  int ticks_to_first_ = 0;
+  int index_ = -1;
+  int abort_index_ = -1;
+  int phase_ = 0;
+  int sat_count_ = 0;
+  int64_t emu_if_ = 0;   // IF sample waiting for the next tick
+  Detector detector_;
+  Detuning detuning_;
+  Emulator emulator_;
+};
+
+}  // namespace kudu
