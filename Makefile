@@ -8,13 +8,14 @@ RTL_FILES := $(shell cat rtl/kudu_llrf.f)
 SV_SOURCES := $(wildcard rtl/*.sv tb/*/*.sv tb/*/*/*.sv)
 
 # Verilator builds for tests: assertions on, random initial state, no -march.
-VFLAGS_TEST := --cc --exe --build --assert --timing -O2 \
+VFLAGS_TEST := --cc --exe --build --assert --no-timing -O2 \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
   -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/tb/model -I$(CURDIR)/tb/top -I$(CURDIR)/tb/unit" \
   -j $(JOBS)
 
 # Each test fragment adds to TESTS (Verilator binaries), RUNS (test runs) and
 # sets <bin>_TOP, <bin>_RTL, <bin>_CPP, <bin>_VFLAGS, <run>_CMD, <run>_DEPS.
+VRUN_ARGS := +verilator+rand+reset+2
 TESTS :=
 RUNS :=
 include $(wildcard tb/*/test.mk tb/unit/*/test.mk)

@@ -630,89 +630,129 @@ With n_tab = fill_len + flat_len and n_all = n_tab + decay_len:
 10. Unit interfaces
 ===================
 
-All units take ``clk_i`` and ``rst_ni``. Strobes are one cycle wide.
-Control flops are reset; datapath flops may go unreset where a reset valid
-qualifies them.
+All units take ``clk_i`` and ``rst_ni`` (asynchronous, active low). Strobes are
+one cycle wide. Control flops are reset; datapath flops may go unreset where a
+reset valid qualifies them. ``N`` is ``DATA_W``, ``A`` is ``AXI_AW``. Signed
+data ports are ``logic signed``. The lists below are the contract between
+units; the top level wires exactly these.
 
-``kudu_sample_timer #(SAMPLE_DIV)``
-  ``tick_o``, ``pre_tick_o``, ``if_phase_o[1:0]`` (phase of the sample whose
-  tick is this cycle or the latest before it). The first tick is
-  ``SAMPLE_DIV`` cycles after reset release.
+Arithmetic and storage
+----------------------
 
-``kudu_sync #(WIDTH, RESET_VALUE)``
-  ``d_i``, ``q_o``: two flops.
+::
 
-``kudu_storage #(WIDTH, DEPTH)``
-  ``we_i``, ``waddr_i``, ``wdata_i``, ``raddr_i``, ``rdata_o`` (combinational
-  read). Flops, unreset.
+  kudu_round_sat #(IN_W, SHIFT, OUT_W)   in_i[IN_W] -> out_o[OUT_W], sat_o   (combinational)
+  kudu_mul #(A_W, B_W)                   a_i, b_i -> p_o[A_W+B_W]            (latency 2, no reset)
+  kudu_cmul #(A_W, B_W)                  valid_i, a_re_i, a_im_i, b_re_i, b_im_i
+                                         -> valid_o, p_re_o, p_im_o [A_W+B_W+1] (latency 3, exact)
+  kudu_sync #(WIDTH, RESET_VALUE)        d_i[WIDTH] -> q_o[WIDTH]            (two flops)
+  kudu_storage #(WIDTH, DEPTH)           we_i, waddr_i, wdata_i, raddr_i -> rdata_o (comb. read)
+  kudu_fifo #(WIDTH, DEPTH)              flush_i, push_i, data_i[WIDTH], pop_i
+                                         -> full_o, empty_o, data_o (head), count_o[$clog2(DEPTH+1)]
 
-``kudu_fifo #(WIDTH, DEPTH)``
-  ``flush_i``, ``push_i``, ``data_i``, ``full_o``, ``pop_i``, ``data_o`` (head),
-  ``empty_o``, ``count_o``. Push when full and pop when empty are ignored and
-  asserted against.
+Datapath
+--------
 
-``kudu_round_sat #(IN_W, SHIFT, OUT_W)``, ``kudu_mul #(A_W, B_W)``
-  As in section 6; ``kudu_mul`` latency 2.
+::
 
-``kudu_cmul #(A_W, B_W)``
-  ``valid_i``, ``a_re_i``, ``a_im_i``, ``b_re_i``, ``b_im_i``; ``valid_o``,
-  ``p_re_o``, ``p_im_o`` (``A_W + B_W + 1`` bits, exact). Latency 3.
+  kudu_sample_timer #(SAMPLE_DIV)
+    out tick_o, pre_tick_o, if_phase_o[2]
 
-``kudu_iq_detector #(DATA_W)``
-  ``valid_i``, ``x_i``, ``phase_i``; ``valid_o``, ``i_o``, ``q_o``; latency 1.
+  kudu_iq_detector #(DATA_W)
+    in  valid_i, x_i[N], phase_i[2]
+    out valid_o, i_o[N], q_o[N]                          (latency 1)
 
-``kudu_ctrl_path #(DATA_W)``
-  ``tick_i``; ``tab_pop_i``, ``tab_sp_*_i``, ``tab_gain_*_i``, ``tab_ff_*_i``
-  (entry taken at the tick when popped); ``det_valid_i``, ``det_i_i``,
-  ``det_q_i``; ``fb_en_i``, ``ff_en_i``, ``c_*_i``, ``d_*_i``, ``u0_*_i``
-  (active set); ``drive_en_i`` (taken at the update); ``force_zero_i`` (level);
-  ``dac_update_o``, ``dac_i_o``, ``dac_q_o``, ``y_i_o``, ``y_q_o`` (v_k for
-  capture, valid at the update), ``sat_o`` (valid at the update).
+  kudu_ctrl_path #(DATA_W)
+    in  tick_i                                           sample start
+    in  tab_pop_i, tab_sp_re_i[N], tab_sp_im_i[N],       entry taken at the tick when popped
+        tab_gain_re_i[N], tab_gain_im_i[N], tab_ff_re_i[N], tab_ff_im_i[N]
+    in  det_valid_i, det_i_i[N], det_q_i[N]              detector output
+    in  fb_en_i, ff_en_i, c_re_i[N], c_im_i[N], d_re_i[N], d_im_i[N], u0_re_i[N], u0_im_i[N]
+    in  drive_en_i                                       taken at the DAC update
+    in  force_zero_i                                     level: DAC outputs zero at once
+    out dac_update_o, dac_i_o[N], dac_q_o[N]
+    out y_i_o[N], y_q_o[N], sat_o                        valid with dac_update_o
 
-``kudu_detuning``
-  ``sample_i`` (one cycle after the tick, when the role is valid), ``first_i``,
-  ``slope_i`` (slope_sel_e), ``start_i``, ``fill_slope_i``, ``flat_slope_i``;
-  ``dw_o`` (E format).
+  kudu_detuning
+    in  sample_i, first_i, slope_i (slope_sel_e)
+    in  start_i[32], fill_slope_i[32], flat_slope_i[32]
+    out dw_o[32]
 
-``kudu_emulator #(DATA_W, STATE_W)``
-  ``upd_i`` (the DAC update), ``first_i`` (start from zero state),
-  ``if_phase_i`` (phase of the current sample), ``drive_re_i``, ``drive_im_i``,
-  ``beam_re_i``, ``beam_im_i``, ``w_half_t_i``, ``dw_i``, ``f_re_i``,
-  ``f_im_i``; ``busy_o``, ``if_o`` (for the next tick), ``v_valid_o``,
-  ``v_re_o``, ``v_im_o``.
+  kudu_emulator #(DATA_W, STATE_W)
+    in  upd_i, first_i, if_phase_i[2]                    first_i and if_phase_i taken with upd_i
+    in  drive_re_i[N], drive_im_i[N], beam_re_i[N], beam_im_i[N]   taken with upd_i
+    in  w_half_t_i[32], dw_i[32], f_re_i[32], f_im_i[32]           stable during an update
+    out busy_o, if_o[N], v_valid_o, v_re_o[N], v_im_o[N]
 
-``kudu_desc_fetch #(AXI_AW, MAX_SAMPLES)``
-  ``start_i``, ``addr_i``, ``abort_i``; read port (request ``valid``,
-  ``ready``, ``addr``, ``len``; beat ``valid``, ``data``, ``last``, ``err``);
-  ``done_o``, ``result_o`` (fetch_result_t); ``load_active_i``;
-  ``shadow_o``, ``active_o`` (desc_t).
+Read and write ports
+--------------------
 
-``kudu_prefetch #(AXI_AW, DATA_W, BURST_LEN)``
-  ``start_i`` (bases, ``n_entries_i``, ``fb_en_i``, ``ff_en_i`` taken here),
-  ``abort_i`` (level: issue nothing new); read port with a 2-bit stream tag;
-  ``pop_i``; ``entry_valid_o``, ``entry_*_o``, ``primed_o``.
+A read client asks with ``<p>_req_valid``, ``<p>_req_addr[A]``,
+``<p>_req_len[8]`` (AXI length: beats − 1) and, for the prefetch,
+``<p>_req_tag[2]``; the master answers ``<p>_req_ready``. Beats come back
+on ``<p>_beat_valid``, ``<p>_beat_data[64]``, ``<p>_beat_last``,
+``<p>_beat_err`` (RRESP[1]) and ``<p>_beat_tag[2]``; a client always takes a
+beat. The write client gives ``wr_req_valid``, ``wr_req_addr[A]``,
+``wr_req_len[8]`` / ``wr_req_ready``; ``wr_data_valid``, ``wr_data[64]``,
+``wr_data_last`` / ``wr_data_ready``; and takes ``wr_resp_valid``,
+``wr_resp_err`` (BRESP[1]). The client keeps 4 KB and burst-length rules;
+the master checks them with assertions.
 
-``kudu_capture #(AXI_AW, DATA_W, BURST_LEN)``
-  ``start_i`` (bases, ``n_samples_i``, ``cap_en_i``), ``flush_i``,
-  ``abort_i``; ``push_i`` with u and v; ``overflow_o``; write port (request
-  ``valid``, ``ready``, ``addr``, ``len``; data ``valid``, ``ready``, ``data``,
-  ``last``; response ``valid``, ``err``); ``stat_req_i``, ``stat_addr_i``,
-  ``stat_rec_i``, ``stat_done_o``, ``stat_err_o``; ``wr_err_o``; ``idle_o``.
+Control
+-------
 
-``kudu_axi_master #(AXI_AW, AXI_DW, AXI_IW, axi_req_t, axi_rsp_t)``
-  Two read ports (0 descriptor, 1 prefetch with stream tag), one write port;
-  ``cfg`` attributes; ``rd_idle_o``, ``wr_idle_o``, ``rd_err_o`` (port 1);
-  ``axi_req_o``, ``axi_rsp_i``.
+::
 
-``kudu_sequencer #(AXI_AW, MAX_SAMPLES)``
-  Triggers, interlock, ``cfg_i``, ``tick_i``, ``pre_tick_i``,
-  ``dac_update_i``, ``sat_i``; descriptor fetch, prefetch and capture control
-  and status; ``role_o`` (sample_role_t), ``force_zero_o``, ``pop_o``,
-  ``load_active_o``, ``phase_o``, ``busy_o``, ``irq_o``, ``status_o``,
-  ``cfg_o`` (the sampled configuration).
+  kudu_axi_master #(AXI_AW, AXI_DW, AXI_IW, BURST_LEN, axi_req_t, axi_rsp_t)
+    in  rd_cache_i[4], rd_prot_i[3], wr_cache_i[4], wr_prot_i[3]
+    desc read port  (prefix desc_, no tag)
+    pf read port    (prefix pf_, with tag)
+    write port      (prefix wr_)
+    out rd_idle_o, wr_idle_o                             nothing outstanding
+    out axi_req_o (axi_req_t), in axi_rsp_i (axi_rsp_t)
 
-The port lists of each module's source are the reference; this section names
-what crosses between units.
+  kudu_desc_fetch #(AXI_AW, MAX_SAMPLES)
+    in  start_i, addr_i[32], abort_i                     abort: no re-fetch, drop the result
+    read port (prefix rd_, no tag)
+    out done_o, result_o (fetch_result_t)
+    in  load_active_i                                    copy shadow to active
+    out shadow_o (desc_t), active_o (desc_t)
+
+  kudu_prefetch #(AXI_AW, DATA_W, BURST_LEN)
+    in  start_i, sp_base_i[32], gain_base_i[32], ff_base_i[32], n_entries_i[16],
+        fb_en_i, ff_en_i                                 taken at start_i
+    in  abort_i                                          level: issue no new burst
+    read port (prefix rd_, with tag: 0 SP, 1 GAIN, 2 FF)
+    in  pop_i
+    out entry_valid_o, primed_o
+    out sp_re_o[N], sp_im_o[N], gain_re_o[N], gain_im_o[N], ff_re_o[N], ff_im_o[N]
+
+  kudu_capture #(AXI_AW, DATA_W, BURST_LEN)
+    in  start_i, ucap_base_i[32], vcap_base_i[32], n_samples_i[16], cap_en_i   taken at start_i
+    in  flush_i                                          level: write the remainder out
+    in  abort_i                                          level: no new burst, discard the rest
+    in  push_i, u_re_i[N], u_im_i[N], v_re_i[N], v_im_i[N]
+    out overflow_o                                       strobe: push while full
+    write port (prefix wr_)
+    in  stat_req_i, stat_addr_i[32], stat_rec_i (status_rec_t)
+    out stat_done_o, stat_err_o                          strobe, error with it
+    out wr_err_o                                         strobe: BRESP error on capture data
+    out idle_o                                           nothing pending or outstanding
+
+  kudu_sequencer #(AXI_AW, MAX_SAMPLES)
+    in  cfg_i (cfg_t), trig_i, interlock_i               trig_i, interlock_i already synchronized
+    in  tick_i, pre_tick_i, dac_update_i, sat_i          sat_i valid with dac_update_i
+    out cfg_o (cfg_t)                                    configuration sampled at the trigger
+    out fetch_start_o, fetch_abort_o; in fetch_done_i, fetch_result_i (fetch_result_t)
+    in  shadow_i (desc_t)                                accepted descriptor
+    out load_active_o
+    out pf_start_o, pf_abort_o; in pf_primed_i, pf_entry_valid_i
+    out pop_o                                            in the tick cycle of a fill or flattop sample
+    out cap_start_o, cap_flush_o, cap_abort_o; in cap_overflow_i, cap_wr_err_i, cap_idle_i
+    in  rd_err_i (table read error), rd_idle_i, wr_idle_i
+    out stat_req_o, stat_addr_o[32], stat_rec_o (status_rec_t); in stat_done_i, stat_err_i
+    out role_o (sample_role_t), force_zero_o
+    out phase_o (phase_e), busy_o, irq_o, status_o (status_t); in irq_ack_i
 
 11. Verification
 ================
