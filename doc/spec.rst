@@ -370,7 +370,7 @@ product of an 18×18 multiply or one add of at most 38 bits followed by a
 saturation select. The latency from ``adc_strobe_o`` to ``dac_update_o`` is a
 constant ``L_CTRL`` of at most 32 cycles, the same every sample.
 
-``drive_en`` is the sample role of 8.3, taken at the DAC update. When the
+``drive_en`` is the sample role of 8.3, taken in the DAC-load cycle. When the
 sequencer forces drive off (abort), the DAC outputs go to zero at once, not at
 the next update, and stay zero until the next pulse starts.
 
@@ -567,12 +567,17 @@ When both len_err and align_err hold, both flags are set. A pulse whose status
 record is not written still updates ``status_o`` and still raises the
 interrupt.
 
-Abort index. The abort takes effect at once: the role bits ``drive_en``,
-``capture`` and ``beam`` of the current sample clear in the cycle after the
-cause, and ``force_zero`` clears the DAC outputs. An abort registered before
-the current sample's DAC update suppresses that sample (abort_index = k); an
-abort in or after the cycle of its DAC update suppresses from the next one
-(abort_index = k + 1). An underrun at the tick of sample k gives k.
+Abort index. The abort takes effect at once: the role bits ``active``,
+``drive_en``, ``capture`` and ``beam`` clear in the cycle after the sequencer
+sees the cause, and ``force_zero`` clears the DAC outputs in the cycle after
+that. Each sample's fate is decided in one cycle, the controller's DAC-load
+cycle (``pre_update``, the cycle before ``dac_update_o``): the controller takes
+the role there and passes it on as ``upd_role``, and the DAC value, the capture
+push, the emulator's drive and beam, and the saturation count all follow
+``upd_role``. An abort seen by the sequencer before sample k's DAC-load cycle
+suppresses sample k (abort_index = k); one seen in or after that cycle
+suppresses from k + 1, and sample k's DAC value shows for the update and is
+then forced to zero. An underrun at the tick of sample k gives k.
 
 Reset in the middle of a pulse returns every unit to idle with drive zero; the
 AXI memory side is reset with the block, as AXI requires.
@@ -668,10 +673,13 @@ Datapath
         tab_gain_re_i[N], tab_gain_im_i[N], tab_ff_re_i[N], tab_ff_im_i[N]
     in  det_valid_i, det_i_i[N], det_q_i[N]              detector output
     in  fb_en_i, ff_en_i, c_re_i[N], c_im_i[N], d_re_i[N], d_im_i[N], u0_re_i[N], u0_im_i[N]
-    in  drive_en_i                                       taken at the DAC update
+    in  role_i (sample_role_t)                           taken in the DAC-load cycle
     in  force_zero_i                                     level: DAC outputs zero at once
+    out pre_update_o                                     the DAC-load cycle, one before dac_update_o
     out dac_update_o, dac_i_o[N], dac_q_o[N]
-    out y_i_o[N], y_q_o[N], sat_o                        valid with dac_update_o
+    out upd_role_o (sample_role_t)                       role taken at the load, valid with dac_update_o
+    out y_i_o[N], y_q_o[N]                               valid with dac_update_o
+    out sat_o                                            with dac_update_o: saturated and drive_en
 
   kudu_detuning
     in  sample_i, first_i, slope_i (slope_sel_e)
@@ -725,6 +733,7 @@ Control
     read port (prefix rd_, with tag: 0 SP, 1 GAIN, 2 FF)
     in  pop_i
     out entry_valid_o, primed_o
+    out rd_err_o                                         strobe: a table beat with RRESP error
     out sp_re_o[N], sp_im_o[N], gain_re_o[N], gain_im_o[N], ff_re_o[N], ff_im_o[N]
 
   kudu_capture #(AXI_AW, DATA_W, BURST_LEN)
@@ -741,7 +750,9 @@ Control
 
   kudu_sequencer #(AXI_AW, MAX_SAMPLES)
     in  cfg_i (cfg_t), trig_i, interlock_i               trig_i, interlock_i already synchronized
-    in  tick_i, pre_tick_i, dac_update_i, sat_i          sat_i valid with dac_update_i
+    in  tick_i, pre_tick_i
+    in  upd_load_i                                       controller's pre_update_o
+    in  dac_update_i, sat_i                              sat_i: count this sample
     out cfg_o (cfg_t)                                    configuration sampled at the trigger
     out fetch_start_o, fetch_abort_o; in fetch_done_i, fetch_result_i (fetch_result_t)
     in  shadow_i (desc_t)                                accepted descriptor
