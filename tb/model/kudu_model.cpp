@@ -1,0 +1,443 @@
+// Bit-true reference model of the kudu-llrf per-sample path and pulse phasing,
+// written from the specification (number formats, emulator, detuning, sample
+// timeline and pulse life cycle). Every rounding and saturation point is the spec's.
+#include "kudu_model.h"
+
+#include <stdexcept>
+#include <string>
+
+namespace kudu {
+
+namespace {
+
+constexpr int kEFrac = 34;        // E format LSB 2^-34
+constexpr int kSlopeToAcc = 4;    // slope LSB 2^-46 onto accumulator LSB 2^-50
+constexpr int kAccToE = 16;       // accumulator LSB 2^-50 onto E LSB 2^-34
+constexpr int kAccW = 48;         // detuning accumulator width
+constexpr int kLaneW = 32;        // one component of a 64-bit word
+constexpr int kCalFracLoss = 3;   // C, D: Q3.(N-3)
+constexpr int kGainFracLoss = 9;  // GAIN: Q9.(N-9)
+constexpr int kStateInt = 2;      // emulator state: Q2.(S-2)
+constexpr uint32_t kCountMax = 0xFFFF;  // 16-bit status counters saturate
+
+uint32_t lane(uint64_t word, int which) { return static_cast<uint32_t>(word >> (kLaneW * which)); }
+
+uint64_t lane_bits(int64_t value) { return static_cast<uint64_t>(static_cast<uint32_t>(value)); }
+
+void check_config(const Config& cfg) {
+  // The emulator shifts the F*(u - ub) product by SF - N + 1, which must not be negative.
+  if (cfg.data_w < 2 || cfg.data_w > kLaneW || cfg.state_w < cfg.data_w + 1 || cfg.state_w > 62) {
+    throw std::invalid_argument("kudu model: unsupported data_w " + std::to_string(cfg.data_w) +
+                                " / state_w " + std::to_string(cfg.state_w));
+  }
+}
+
+// Exact complex product, both components before any rounding.
+void cmul(const Cplx& a, const Cplx& b, __int128& re, __int128& im) {
+  re = static_cast<__int128>(a.re) * b.re - static_cast<__int128>(a.im) * b.im;
+  im = static_cast<__int128>(a.re) * b.im + static_cast<__int128>(a.im) * b.re;
+}
+
+// Round half up by shift, then saturate to width; ORs the clamp into *sat.
+int64_t round_sat(__int128 value, int shift, int width, bool* sat) {
+  return saturate(round_half_up(value, shift), width, sat);
+}
+
+}  // namespace
+
+// ---------------------------------------------------------------------------
+// Arithmetic
+// ---------------------------------------------------------------------------
+__int128 round_half_up(__int128 value, int shift) {
+  if (shift <= 0) return value;
+  const __int128 half = static_cast<__int128>(1) << (shift - 1);
+  return (value + half) >> shift;  // arithmetic shift: floor
+}
+
+int64_t saturate(__int128 value, int width, bool* clipped) {
+  const __int128 max_val = (static_cast<__int128>(1) << (width - 1)) - 1;
+  const __int128 min_val = -(static_cast<__int128>(1) << (width - 1));
+  if (value > max_val) {
+    if (clipped) *clipped = true;
+    return static_cast<int64_t>(max_val);
+  }
+  if (value < min_val) {
+    if (clipped) *clipped = true;
+    return static_cast<int64_t>(min_val);
+  }
+  return static_cast<int64_t>(value);
+}
+
+int64_t neg_sat(int64_t value, int width) { return saturate(-static_cast<__int128>(value), width); }
+
+int64_t sign_extend(uint64_t raw, int width) {
+  if (width >= 64) return static_cast<int64_t>(raw);
+  const uint64_t mask = (static_cast<uint64_t>(1) << width) - 1;
+  const uint64_t sign = static_cast<uint64_t>(1) << (width - 1);
+  const uint64_t low = raw & mask;
+  return static_cast<int64_t>((low ^ sign) - sign);
+}
+
+// ---------------------------------------------------------------------------
+// Descriptor, validation, word packing
+// ---------------------------------------------------------------------------
+uint64_t pack_cplx(const Cplx& v) { return lane_bits(v.re) | (lane_bits(v.im) << kLaneW); }
+
+Cplx unpack_cplx(uint64_t word, int width) {
+  Cplx v;
+  v.re = sign_extend(lane(word, 0), width);
+  v.im = sign_extend(lane(word, 1), width);
+  return v;
+}
+
+Descriptor decode_descriptor(const uint64_t words[16], const Config& cfg) {
+  Descriptor d;
+  const uint64_t w0 = words[0];
+  d.tag = lane(w0, 0);
+  d.fb_en = (w0 >> 32) & 1;
+  d.ff_en = (w0 >> 33) & 1;
+  d.cap_en = (w0 >> 34) & 1;
+  d.det_emu = (w0 >> 35) & 1;
+  d.emu_ext = (w0 >> 36) & 1;
+  d.fill_len = static_cast<uint32_t>(words[1] & 0xFFFF);
+  d.flat_len = static_cast<uint32_t>((words[1] >> 16) & 0xFFFF);
+  d.decay_len = static_cast<uint32_t>((words[1] >> 32) & 0xFFFF);
+  d.sp_base = lane(words[2], 0);
+  d.gain_base = lane(words[2], 1);
+  d.ff_base = lane(words[3], 0);
+  d.ucap_base = lane(words[3], 1);
+  d.vcap_base = lane(words[4], 0);
+  d.status_base = lane(words[4], 1);
+  d.c = unpack_cplx(words[5], cfg.data_w);
+  d.d = unpack_cplx(words[6], cfg.data_w);
+  d.u0 = unpack_cplx(words[7], cfg.data_w);
+  d.f = unpack_cplx(words[8], kLaneW);
+  d.w_half_t = sign_extend(lane(words[9], 0), kLaneW);
+  d.detune_start = sign_extend(lane(words[9], 1), kLaneW);
+  d.fill_slope = sign_extend(lane(words[10], 0), kLaneW);
+  d.flat_slope = sign_extend(lane(words[10], 1), kLaneW);
+  d.ub = unpack_cplx(words[11], cfg.data_w);
+  d.ub_start = static_cast<uint32_t>(words[12] & 0xFFFF);
+  d.ub_len = static_cast<uint32_t>((words[12] >> 16) & 0xFFFF);
+  return d;
+}
+
+void encode_descriptor(const Descriptor& d, uint64_t words[16]) {
+  for (int w = 0; w < 16; ++w) words[w] = 0;
+  words[0] = static_cast<uint64_t>(d.tag) | (static_cast<uint64_t>(d.fb_en) << 32) |
+             (static_cast<uint64_t>(d.ff_en) << 33) | (static_cast<uint64_t>(d.cap_en) << 34) |
+             (static_cast<uint64_t>(d.det_emu) << 35) | (static_cast<uint64_t>(d.emu_ext) << 36);
+  words[1] = (static_cast<uint64_t>(d.fill_len & 0xFFFF)) |
+             (static_cast<uint64_t>(d.flat_len & 0xFFFF) << 16) |
+             (static_cast<uint64_t>(d.decay_len & 0xFFFF) << 32);
+  words[2] = static_cast<uint64_t>(d.sp_base) | (static_cast<uint64_t>(d.gain_base) << 32);
+  words[3] = static_cast<uint64_t>(d.ff_base) | (static_cast<uint64_t>(d.ucap_base) << 32);
+  words[4] = static_cast<uint64_t>(d.vcap_base) | (static_cast<uint64_t>(d.status_base) << 32);
+  words[5] = pack_cplx(d.c);
+  words[6] = pack_cplx(d.d);
+  words[7] = pack_cplx(d.u0);
+  words[8] = pack_cplx(d.f);
+  words[9] = lane_bits(d.w_half_t) | (lane_bits(d.detune_start) << kLaneW);
+  words[10] = lane_bits(d.fill_slope) | (lane_bits(d.flat_slope) << kLaneW);
+  words[11] = pack_cplx(d.ub);
+  words[12] = static_cast<uint64_t>(d.ub_start & 0xFFFF) |
+              (static_cast<uint64_t>(d.ub_len & 0xFFFF) << 16);
+  words[15] = static_cast<uint64_t>(d.tag);
+}
+
+FetchResult validate_descriptor(const Descriptor& d, int max_samples, int axi_aw) {
+  FetchResult r;
+  const uint64_t n_tab = d.n_tab();
+  const uint64_t n_all = d.n_all();
+  const uint64_t space = static_cast<uint64_t>(1) << axi_aw;
+  r.len_err = n_all == 0 || n_all > static_cast<uint64_t>(max_samples);
+  // A buffer is bad when its base is misaligned or its last byte sits at or above
+  // 2^AXI_AW, i.e. its exclusive end base + bytes lies beyond 2^AXI_AW.
+  auto bad = [space](uint32_t base, uint64_t align, uint64_t bytes) {
+    return (base % align) != 0 || static_cast<uint64_t>(base) + bytes > space;
+  };
+  bool align = false;
+  if (d.fb_en) align |= bad(d.sp_base, 8, 8 * n_tab) || bad(d.gain_base, 8, 8 * n_tab);
+  if (d.ff_en) align |= bad(d.ff_base, 8, 8 * n_tab);
+  if (d.cap_en) align |= bad(d.ucap_base, 8, 8 * n_all) || bad(d.vcap_base, 8, 8 * n_all);
+  r.status_ok = !bad(d.status_base, 16, 16);
+  r.align_err = align || !r.status_ok;
+  return r;
+}
+
+// ---------------------------------------------------------------------------
+// IF up-conversion and detector
+// ---------------------------------------------------------------------------
+int64_t upconvert(const Cplx& v_out, int phase, int data_w) {
+  switch (phase & 3) {
+    case 0: return v_out.re;
+    case 1: return neg_sat(v_out.im, data_w);
+    case 2: return neg_sat(v_out.re, data_w);
+    default: return v_out.im;
+  }
+}
+
+Detector::Detector(const Config& cfg) : cfg_(cfg) { check_config(cfg); }
+
+void Detector::reset() { prev_ = 0; }
+
+Cplx Detector::step(int64_t x, int phase) {
+  const int n = cfg_.data_w;
+  Cplx iq;
+  switch (phase & 3) {
+    case 0:
+      iq.re = x;
+      iq.im = prev_;
+      break;
+    case 1:
+      iq.re = prev_;
+      iq.im = neg_sat(x, n);
+      break;
+    case 2:
+      iq.re = neg_sat(x, n);
+      iq.im = neg_sat(prev_, n);
+      break;
+    default:
+      iq.re = neg_sat(prev_, n);
+      iq.im = x;
+      break;
+  }
+  prev_ = x;
+  return iq;
+}
+
+// ---------------------------------------------------------------------------
+// Controller path (section 6.3)
+// ---------------------------------------------------------------------------
+CtrlResult controller(const Config& cfg, const Descriptor& active, const TableEntry& entry,
+                      const Cplx& iq) {
+  const int n = cfg.data_w;
+  CtrlResult r;
+  bool sat = false;
+  __int128 re = 0;
+  __int128 im = 0;
+
+  cmul(active.c, iq, re, im);
+  r.y.re = round_sat(re, n - kCalFracLoss, n, &sat);
+  r.y.im = round_sat(im, n - kCalFracLoss, n, &sat);
+
+  if (active.fb_en) {
+    r.e.re = saturate(static_cast<__int128>(entry.sp.re) - r.y.re, n, &sat);
+    r.e.im = saturate(static_cast<__int128>(entry.sp.im) - r.y.im, n, &sat);
+  }
+
+  // g is exact at N + 10 bits: |GAIN·e| stays below 512, so it is never clamped.
+  cmul(entry.gain, r.e, re, im);
+  const __int128 g_re = round_half_up(re, n - kGainFracLoss);
+  const __int128 g_im = round_half_up(im, n - kGainFracLoss);
+  const Cplx ff = active.ff_en ? entry.ff : Cplx{};
+  r.w.re = saturate(g_re + ff.re, n, &sat);
+  r.w.im = saturate(g_im + ff.im, n, &sat);
+
+  cmul(active.d, r.w, re, im);
+  const __int128 z_re = round_half_up(re, n - kCalFracLoss);
+  const __int128 z_im = round_half_up(im, n - kCalFracLoss);
+  r.u.re = saturate(z_re + active.u0.re, n, &sat);
+  r.u.im = saturate(z_im + active.u0.im, n, &sat);
+
+  r.sat = sat;
+  return r;
+}
+
+// ---------------------------------------------------------------------------
+// Detuning generator (section 6.5)
+// ---------------------------------------------------------------------------
+void Detuning::reset() { acc_ = 0; }
+
+void Detuning::first(const Descriptor& active) {
+  acc_ = static_cast<int64_t>(active.detune_start) * (static_cast<int64_t>(1) << kAccToE);
+}
+
+void Detuning::step(int slope_sel, const Descriptor& active) {
+  int64_t slope = 0;
+  if (slope_sel == 1) slope = active.fill_slope;
+  if (slope_sel == 2) slope = active.flat_slope;
+  if (slope_sel == 0) return;
+  acc_ = saturate(static_cast<__int128>(acc_) + static_cast<__int128>(slope) * (1 << kSlopeToAcc),
+                  kAccW);
+}
+
+int64_t Detuning::dw() const { return acc_ >> kAccToE; }  // floor: arithmetic shift
+
+// ---------------------------------------------------------------------------
+// Emulator (section 6.4)
+// ---------------------------------------------------------------------------
+Emulator::Emulator(const Config& cfg) : cfg_(cfg) { check_config(cfg); }
+
+void Emulator::reset() { state_ = Cplx{}; }
+
+void Emulator::update(const Descriptor& active, int64_t dw, const Cplx& drive, const Cplx& beam,
+                      bool clear_first) {
+  const int n = cfg_.data_w;
+  const int sf = cfg_.state_w - kStateInt;
+  const int in_shift = sf - n + 1;  // F·e has LSB 2^-(34+N-1); the sums have 2^-(34+SF)
+  const Cplx v = clear_first ? Cplx{} : state_;
+  const __int128 a = active.w_half_t;
+  const __int128 d = dw;
+  const __int128 fr = active.f.re;
+  const __int128 fi = active.f.im;
+  const __int128 er = static_cast<__int128>(drive.re) - beam.re;
+  const __int128 ei = static_cast<__int128>(drive.im) - beam.im;
+  const __int128 vr = v.re;
+  const __int128 vi = v.im;
+  const __int128 one = static_cast<__int128>(1) << kEFrac;
+  const __int128 scale = static_cast<__int128>(1) << in_shift;
+
+  const __int128 sum_re = vr * one - a * vr - d * vi + (fr * er - fi * ei) * scale;
+  const __int128 sum_im = vi * one - a * vi + d * vr + (fr * ei + fi * er) * scale;
+  state_.re = round_sat(sum_re, kEFrac, cfg_.state_w, nullptr);
+  state_.im = round_sat(sum_im, kEFrac, cfg_.state_w, nullptr);
+}
+
+Cplx Emulator::out() const {
+  const int n = cfg_.data_w;
+  const int shift = cfg_.state_w - kStateInt - n + 1;
+  Cplx o;
+  o.re = round_sat(state_.re, shift, n, nullptr);
+  o.im = round_sat(state_.im, shift, n, nullptr);
+  return o;
+}
+
+// ---------------------------------------------------------------------------
+// Whole per-sample path with pulse phasing (sections 7 and 8)
+// ---------------------------------------------------------------------------
+// Conventions where the specification leaves the sample-level view open:
+// - abort_from(k) suppresses samples k and later; they are still reported with
+//   their nominal role and index and aborted set (drive, capture, beam, sat
+//   count all off, emulator drive and beam zero, detuning held).
+// - abort_from(0) on a pulse that has not reached its first sample is a cut
+//   before the active-set load (late start, interlock in wait-start): the
+//   active set, detuning and emulator state are left as they were.
+// - A sample that pops no table entry (decay, between pulses, aborted) sees a
+//   zero entry; only its drive-independent outputs (y, capture v) matter.
+// - Tables shorter than n_tab read as zero for the missing entries.
+Model::Model(const Config& cfg) : cfg_(cfg), detector_(cfg), emulator_(cfg) { reset(); }
+
+void Model::reset() {
+  active_ = Descriptor{};
+  pending_ = Descriptor{};
+  tables_.clear();
+  armed_ = false;
+  ticks_to_first_ = 0;
+  index_ = -1;
+  abort_index_ = -1;
+  phase_ = 0;
+  sat_count_ = 0;
+  emu_if_ = 0;
+  detector_.reset();
+  detuning_.reset();
+  emulator_.reset();
+}
+
+bool Model::pulse_running() const {
+  if (armed_) return true;
+  if (index_ < 0) return false;
+  const int next = index_ + 1;
+  if (next >= static_cast<int>(pending_.n_all())) return false;
+  return abort_index_ < 0 || next < abort_index_;
+}
+
+void Model::arm_pulse(const Descriptor& d, const std::vector<TableEntry>& tables,
+                      int ticks_until_first) {
+  if (pulse_running()) throw std::logic_error("kudu model: arm_pulse while a pulse is running");
+  pending_ = d;
+  tables_ = tables;
+  armed_ = true;
+  ticks_to_first_ = ticks_until_first < 1 ? 1 : ticks_until_first;
+  index_ = -1;  // an aborted tail of the previous pulse ends here
+  abort_index_ = -1;
+  sat_count_ = 0;
+}
+
+void Model::abort_from(int k) {
+  if (!armed_ && index_ < 0) return;
+  const int from = k < 0 ? 0 : k;
+  if (abort_index_ < 0 || from < abort_index_) abort_index_ = from;
+}
+
+TickOut Model::tick(const TickIn& in) {
+  const int n = cfg_.data_w;
+  TickOut out;
+  out.phase = phase_;
+  phase_ = (phase_ + 1) & 3;
+
+  // Advance the pulse: the active set loads at the pre-tick before sample 0,
+  // so this sample and everything after it runs on the new settings.
+  if (armed_) {
+    if (--ticks_to_first_ == 0) {
+      armed_ = false;
+      index_ = 0;
+      const bool cut_before_load = abort_index_ == 0;
+      if (!cut_before_load) active_ = pending_;
+    }
+  } else if (index_ >= 0) {
+    ++index_;
+    if (index_ >= static_cast<int>(pending_.n_all())) index_ = -1;
+  }
+
+  const int k = index_;
+  const bool in_pulse = k >= 0;
+  if (in_pulse) {
+    const int fill = static_cast<int>(pending_.fill_len);
+    const int n_tab = static_cast<int>(pending_.n_tab());
+    out.role = k < fill ? Role::Fill : (k < n_tab ? Role::Flattop : Role::Decay);
+    out.index = k;
+    out.aborted = abort_index_ >= 0 && k >= abort_index_;
+  }
+  const bool active = in_pulse && !out.aborted;
+  const bool table_sample = out.role == Role::Fill || out.role == Role::Flattop;
+  out.drive_en = active && table_sample;
+
+  // IF mux and detector run at every tick, in and between pulses.
+  out.x = active_.det_emu ? emu_if_ : sign_extend(static_cast<uint64_t>(in.adc), n);
+  out.iq = detector_.step(out.x, out.phase);
+
+  TableEntry entry;
+  if (out.drive_en && k < static_cast<int>(tables_.size())) entry = tables_[k];
+  out.ctrl = controller(cfg_, active_, entry, out.iq);
+  out.dac = out.drive_en ? out.ctrl.u : Cplx{};
+  out.sat_counted = out.drive_en && out.ctrl.sat;
+  if (out.sat_counted && static_cast<uint32_t>(sat_count_) < kCountMax) ++sat_count_;
+
+  out.capture = active && active_.cap_en;
+  if (out.capture) {
+    out.cap_u = out.dac;
+    out.cap_v = out.ctrl.y;
+  }
+
+  if (out.drive_en) {
+    if (active_.emu_ext) {
+      out.emu_drive.re = sign_extend(static_cast<uint64_t>(in.ext.re), n);
+      out.emu_drive.im = sign_extend(static_cast<uint64_t>(in.ext.im), n);
+    } else {
+      out.emu_drive = out.dac;
+    }
+  }
+  const int64_t ub_start = active_.ub_start;
+  const int64_t ub_end = ub_start + active_.ub_len;
+  if (active && k >= ub_start && k < ub_end) out.emu_beam = active_.ub;
+
+  // Detuning: start value at the first sample, a step by the sample's own phase
+  // after it, held in decay, between pulses and for suppressed samples.
+  const bool first = active && k == 0;
+  if (first) {
+    detuning_.first(active_);
+  } else if (active) {
+    const int slope_sel = out.role == Role::Fill ? 1 : (out.role == Role::Flattop ? 2 : 0);
+    detuning_.step(slope_sel, active_);
+  }
+  out.dw = detuning_.dw();
+
+  emulator_.update(active_, out.dw, out.emu_drive, out.emu_beam, first);
+  out.emu_v = emulator_.out();
+  emu_if_ = emulator_.if_sample(phase_);  // for the next tick's phase
+  out.emu_if_next = emu_if_;
+  return out;
+}
+
+}  // namespace kudu

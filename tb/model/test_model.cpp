@@ -1,0 +1,1029 @@
+// Self-checks of the bit-true model against the specification: TESLA decay,
+// guard-bit stall, controller saturation, saturation corners, detector inverse,
+// descriptor coding and validation, and the pulse phasing of Model::tick.
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <random>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+#include "kudu_model.h"
+
+using kudu::Cplx;
+
+namespace {
+
+constexpr int kDataW = 18;
+constexpr int64_t kMax18 = 131071;   // 2^17 - 1
+constexpr int64_t kMin18 = -131072;  // -2^17
+constexpr int64_t kOneQ3 = 32768;    // 1.0 in Q3.15 (C, D)
+constexpr int64_t kOneQ9 = 512;      // 1.0 in Q9.9 (GAIN)
+constexpr int64_t kTeslaWHalfT = 23423913;  // 2*pi*217 Hz*1 us in E format
+constexpr double kEScale = 17179869184.0;   // 2^34
+constexpr long kStepBudget = 2000000;       // watchdog over all emulator and model steps
+
+int g_checks = 0;
+int g_failures = 0;
+long g_steps = 0;
+
+void check(bool condition, const std::string& what) {
+  ++g_checks;
+  if (!condition) {
+    ++g_failures;
+    if (g_failures <= 40) std::printf("FAIL: %s\n", what.c_str());
+  }
+}
+
+std::string str(const Cplx& v) {
+  return "(" + std::to_string(v.re) + ", " + std::to_string(v.im) + ")";
+}
+
+void check_eq(const Cplx& got, const Cplx& want, const std::string& what) {
+  check(got == want, what + ": got " + str(got) + " want " + str(want));
+}
+
+void check_eq(int64_t got, int64_t want, const std::string& what) {
+  check(got == want, what + ": got " + std::to_string(got) + " want " + std::to_string(want));
+}
+
+// Watchdog: every emulator update and model tick counts; a runaway loop fails the run.
+bool watchdog() {
+  if (++g_steps > kStepBudget) {
+    std::printf("FAIL: watchdog, more than %ld steps\n", kStepBudget);
+    std::printf("RESULT FAIL model_selfcheck: watchdog\n");
+    std::exit(1);
+  }
+  return true;
+}
+
+double magnitude(const Cplx& v) { return std::hypot(static_cast<double>(v.re), static_cast<double>(v.im)); }
+
+kudu::Descriptor tesla_desc(double f_scale, double f_phase) {
+  kudu::Descriptor d;
+  d.w_half_t = kTeslaWHalfT;
+  const double a = static_cast<double>(kTeslaWHalfT) / kEScale;
+  d.f.re = std::llround(f_scale * a * std::cos(f_phase) * kEScale);
+  d.f.im = std::llround(f_scale * a * std::sin(f_phase) * kEScale);
+  return d;
+}
+
+// Fills the emulator with constant drive for fill_len samples, zero detuning.
+void fill(kudu::Emulator& emu, const kudu::Descriptor& d, const Cplx& drive, int fill_len) {
+  for (int k = 0; k < fill_len && watchdog(); ++k) emu.update(d, 0, drive, Cplx{}, k == 0);
+}
+
+// ---------------------------------------------------------------------------
+// (1) TESLA decay follows |v_0|·exp(-w_half k T)
+// ---------------------------------------------------------------------------
+// Eq. (3) with E = 1 - w_half T decays as (1 - w_half T)^k, which is Eq. (9)'s
+// (*Superconducting cavity driving with FPGA controller*, section 3)
+// exp(-w_half k T) only to first order: the two differ by |v_0|·w_half T/(2e) at
+// most (about 0.68e-4 |v_0| here). The 1-LSB check therefore runs against the exact
+// decay of Eq. (3) at full amplitude and against exp(-w_half k T) itself at an
+// amplitude where that first-order gap is about a quarter LSB; the full-amplitude
+// gap to exp() is measured and held to its analytic bound.
+void test_decay() {
+  const kudu::Config cfg{kDataW, 32};
+  const double a = static_cast<double>(kTeslaWHalfT) / kEScale;
+  const double state_per_lsb = 8192.0;  // 2^(SF - N + 1) at STATE_W = 32
+  struct Case {
+    const char* name;
+    int64_t drive;
+    bool check_exp;
+  };
+  const Case cases[] = {{"full", 96000, false}, {"low", 1000, true}};
+  for (const Case& c : cases) {
+    kudu::Emulator emu(cfg);
+    emu.reset();
+    const kudu::Descriptor d = tesla_desc(1.0, 0.7);
+    fill(emu, d, Cplx{c.drive, -c.drive / 3}, 4000);
+    const int decay_len = 12000;
+    double v0 = 0.0;
+    double worst_discrete = 0.0;
+    double worst_exp = 0.0;
+    double last_mag = 0.0;
+    for (int k = 0; k < decay_len && watchdog(); ++k) {
+      emu.update(d, 0, Cplx{}, Cplx{}, false);
+      if (k == 0) v0 = magnitude(emu.state()) / state_per_lsb;
+      const double mag = magnitude(emu.out());
+      worst_discrete = std::fmax(worst_discrete, std::fabs(mag - v0 * std::pow(1.0 - a, k)));
+      worst_exp = std::fmax(worst_exp, std::fabs(mag - v0 * std::exp(-a * k)));
+      last_mag = mag;
+    }
+    const double gap_bound = v0 * a / (2.0 * std::exp(1.0));
+    std::printf("MEASURED decay_%s v0_lsb=%.1f worst_vs_eq3_lsb=%.3f worst_vs_exp_lsb=%.3f "
+                "first_order_gap_bound_lsb=%.3f end_lsb=%.3f\n",
+                c.name, v0, worst_discrete, worst_exp, gap_bound, last_mag);
+    check(v0 > 100.0, std::string("decay ") + c.name + ": filled state is not trivially small");
+    check(worst_discrete <= 1.0, std::string("decay ") + c.name + ": within 1 LSB of Eq. (3)");
+    check(worst_exp <= gap_bound + 1.0,
+          std::string("decay ") + c.name + ": exp() gap within its first-order bound + 1 LSB");
+    if (c.check_exp) {
+      check(worst_exp <= 1.0, std::string("decay ") + c.name + ": within 1 LSB of exp(-w k T)");
+    }
+    check(last_mag <= 1.0, std::string("decay ") + c.name + ": decays below 1 LSB");
+  }
+}
+
+// ---------------------------------------------------------------------------
+// (2) decay_stall: state LSB equal to the output LSB stalls at 0.5/w_half T
+// ---------------------------------------------------------------------------
+double stall_level(int state_w) {
+  const kudu::Config cfg{kDataW, state_w};
+  kudu::Emulator emu(cfg);
+  emu.reset();
+  const kudu::Descriptor d = tesla_desc(1.0, 0.0);  // real F, real drive: v stays on the I axis
+  fill(emu, d, Cplx{90000, 0}, 4000);
+  Cplx previous = emu.state();
+  int unchanged = 0;
+  const int settle = 3000;
+  for (int k = 0; k < 60000 && unchanged < settle && watchdog(); ++k) {
+    emu.update(d, 0, Cplx{}, Cplx{}, false);
+    unchanged = emu.state() == previous ? unchanged + 1 : 0;
+    previous = emu.state();
+  }
+  check(unchanged >= settle, "decay_stall state_w=" + std::to_string(state_w) + ": settles");
+  return magnitude(emu.out());
+}
+
+void test_decay_stall() {
+  const double a = static_cast<double>(kTeslaWHalfT) / kEScale;
+  const double expected = 0.5 / a;
+  const double level19 = stall_level(19);
+  const double level32 = stall_level(32);
+  std::printf("MEASURED decay_stall_lsb state_w=19 %.1f\n", level19);
+  std::printf("MEASURED decay_stall_lsb state_w=32 %.1f\n", level32);
+  check(std::fabs(level19 - expected) <= 0.02 * expected,
+        "decay_stall: 19-bit state stalls near 0.5/w_half T = " + std::to_string(expected));
+  check(level32 <= 1.0, "decay_stall: 32-bit state decays below 1 LSB");
+}
+
+// ---------------------------------------------------------------------------
+// (3) Controller saturation at GAIN = +-250 and |GAIN| = 250
+// ---------------------------------------------------------------------------
+int64_t clamp18(int64_t value) { return value > kMax18 ? kMax18 : (value < kMin18 ? kMin18 : value); }
+
+int sign(int64_t value) { return (value > 0) - (value < 0); }
+
+void test_gain_saturation() {
+  const kudu::Config cfg{kDataW, 32};
+  kudu::Descriptor d;
+  d.fb_en = true;
+  d.c = Cplx{kOneQ3, 0};
+  struct Case {
+    const char* name;
+    Cplx gain;
+    int64_t d_re;
+  };
+  // 250 at 1/512 is 128000; 250·exp(i·pi/3) is (125, 216.506) = (64000, 110851).
+  const Case cases[] = {{"gain+250", {128000, 0}, kOneQ3},
+                        {"gain-250", {-128000, 0}, kOneQ3},
+                        {"gain+250,D=-1", {128000, 0}, -kOneQ3},
+                        {"gain250@60deg", {64000, 110851}, kOneQ3}};
+  for (const Case& c : cases) {
+    d.d = Cplx{c.d_re, 0};
+    int wraps = 0;
+    int clipped = 0;
+    int sat_missing = 0;
+    int wrong_value = 0;
+    for (int64_t sp = kMin18; sp <= kMax18; sp += 37) {
+      kudu::TableEntry entry;
+      entry.sp = Cplx{sp, 0};
+      entry.gain = c.gain;
+      // The detector reads zero, so the error is the set-point itself.
+      const kudu::CtrlResult r = kudu::controller(cfg, d, entry, Cplx{0, 0});
+      // Spec: g = round(GAIN·e, 9); w = sat(g); u = sat(round(D·w, 15)) with D = +-1.
+      const int64_t g_re = (c.gain.re * sp + 256) >> 9;
+      const int64_t g_im = (c.gain.im * sp + 256) >> 9;
+      const int64_t w_re = clamp18(g_re);
+      const int64_t w_im = clamp18(g_im);
+      const int64_t u_re = clamp18(c.d_re > 0 ? w_re : -w_re);
+      const int64_t u_im = clamp18(c.d_re > 0 ? w_im : -w_im);
+      if (r.u != Cplx{u_re, u_im}) ++wrong_value;
+      // Never wraps: the drive has the sign of D·GAIN·e in each component.
+      const int want_sign_re = sign(g_re) * sign(c.d_re);
+      const int want_sign_im = sign(g_im) * sign(c.d_re);
+      if (sign(r.u.re) != want_sign_re || sign(r.u.im) != want_sign_im) ++wraps;
+      const bool beyond = g_re > kMax18 || g_re < kMin18 || g_im > kMax18 || g_im < kMin18;
+      if (beyond) {
+        ++clipped;
+        // Full scale is |u| >= 2^17 - 1: D = -1 maps w = 2^17 - 1 onto -(2^17 - 1).
+        const bool full_re = g_re > kMax18 || g_re < kMin18 ? (r.u.re >= kMax18 || r.u.re <= -kMax18) : true;
+        const bool full_im = g_im > kMax18 || g_im < kMin18 ? (r.u.im >= kMax18 || r.u.im <= -kMax18) : true;
+        if (!full_re || !full_im || !r.sat) ++sat_missing;
+      }
+      // Above 1/250 of full scale the real-GAIN cases must clip.
+      if (c.gain.im == 0 && (sp > 600 || sp < -600) && !beyond) ++sat_missing;
+    }
+    std::printf("MEASURED gain_saturation %s clipped_points=%d wraps=%d\n", c.name, clipped, wraps);
+    check(clipped > 1000, std::string(c.name) + ": the sweep reaches saturation");
+    check(wraps == 0, std::string(c.name) + ": drive never wraps");
+    check(sat_missing == 0, std::string(c.name) + ": clipped drive at full scale with sat flag");
+    check(wrong_value == 0, std::string(c.name) + ": drive equals the spec's integer result");
+  }
+  // Full-scale error of both signs at GAIN = 250: exact full-scale drive.
+  d.d = Cplx{kOneQ3, 0};
+  kudu::TableEntry entry;
+  entry.gain = Cplx{128000, 0};
+  entry.sp = Cplx{kMax18, kMin18};
+  kudu::CtrlResult r = kudu::controller(cfg, d, entry, Cplx{0, 0});
+  check_eq(r.u, Cplx{kMax18, kMin18}, "gain 250 at +-full-scale error");
+  check(r.sat, "gain 250 at full-scale error sets sat");
+}
+
+// ---------------------------------------------------------------------------
+// (4) Saturation corners, each against hand-computed integers
+// ---------------------------------------------------------------------------
+void test_corners() {
+  const kudu::Config cfg{kDataW, 32};
+  kudu::Descriptor d;
+  kudu::TableEntry none;
+
+  // y: C = -4, x = -1: (-131072)(-131072) = 2^34, round by 15 -> 2^19 -> 131071.
+  d.c = Cplx{kMin18, 0};
+  kudu::CtrlResult r = kudu::controller(cfg, d, none, Cplx{kMin18, 0});
+  check_eq(r.y, Cplx{kMax18, 0}, "y clips high");
+  check(r.sat, "y clip sets sat");
+  // y: C = -4, x = 131071: -17179738112 -> -524284 -> -131072.
+  r = kudu::controller(cfg, d, none, Cplx{kMax18, 0});
+  check_eq(r.y, Cplx{kMin18, 0}, "y clips low");
+  // y in range at C = 1: no saturation, exact copy.
+  d.c = Cplx{kOneQ3, 0};
+  r = kudu::controller(cfg, d, none, Cplx{kMin18, kMax18});
+  check_eq(r.y, Cplx{kMin18, kMax18}, "y at C = 1 passes full scale");
+  check(!r.sat, "y at C = 1 does not saturate");
+  // Round half up: C = 2^-15, x = (16384, -16384): 16384/32768 = 0.5 -> 1; -0.5 -> 0.
+  d.c = Cplx{1, 0};
+  r = kudu::controller(cfg, d, none, Cplx{16384, -16384});
+  check_eq(r.y, Cplx{1, 0}, "y rounds half up");
+  // Complex product: C = (0, 1.0), x = (1000, 2000): y = (-2000, 1000).
+  d.c = Cplx{0, kOneQ3};
+  r = kudu::controller(cfg, d, none, Cplx{1000, 2000});
+  check_eq(r.y, Cplx{-2000, 1000}, "y complex product");
+
+  // e: SP = (-131072, 131071), y = (1, -1): SP - y = (-131073, 131072) clips.
+  d.c = Cplx{kOneQ3, 0};
+  d.fb_en = true;
+  kudu::TableEntry entry;
+  entry.sp = Cplx{kMin18, kMax18};
+  r = kudu::controller(cfg, d, entry, Cplx{1, -1});
+  check_eq(r.e, Cplx{kMin18, kMax18}, "e clips");
+  check_eq(r.u, Cplx{0, 0}, "e clip with GAIN 0 gives u = 0");
+  check(r.sat, "e clip sets sat");
+  // e is zero with feedback off whatever the set-point.
+  d.fb_en = false;
+  r = kudu::controller(cfg, d, entry, Cplx{1, -1});
+  check_eq(r.e, Cplx{0, 0}, "e zero with fb_en clear");
+  check(!r.sat, "no sat with fb_en clear and y in range");
+
+  // w: GAIN = 1, e = (98304, -98304), FF = same: g + FF = (196608, -196608) clips.
+  d.fb_en = true;
+  d.ff_en = true;
+  d.d = Cplx{kOneQ3, 0};
+  entry.sp = Cplx{98304, -98304};
+  entry.gain = Cplx{kOneQ9, 0};
+  entry.ff = Cplx{98304, -98304};
+  r = kudu::controller(cfg, d, entry, Cplx{0, 0});
+  check_eq(r.w, Cplx{kMax18, kMin18}, "w clips");
+  check_eq(r.u, Cplx{kMax18, kMin18}, "u follows clipped w");
+  check(r.sat, "w clip sets sat");
+  // FF ignored when ff_en is clear: w = g = (98304, -98304).
+  d.ff_en = false;
+  r = kudu::controller(cfg, d, entry, Cplx{0, 0});
+  check_eq(r.w, Cplx{98304, -98304}, "FF ignored with ff_en clear");
+  check(!r.sat, "no sat without FF");
+
+  // u': w = FF = (98304, -98304), u0 = (65536, -65536): (163840, -163840) clips.
+  d.fb_en = false;
+  d.ff_en = true;
+  d.u0 = Cplx{65536, -65536};
+  r = kudu::controller(cfg, d, entry, Cplx{0, 0});
+  check_eq(r.w, Cplx{98304, -98304}, "w = FF with fb_en clear");
+  check_eq(r.u, Cplx{kMax18, kMin18}, "u' clips");
+  check(r.sat, "u' clip sets sat");
+  // u' from D: D = -4, w = (131071, 0): z = -524284 -> -131072.
+  d.u0 = Cplx{0, 0};
+  d.d = Cplx{kMin18, 0};
+  entry.ff = Cplx{kMax18, 0};
+  r = kudu::controller(cfg, d, entry, Cplx{0, 0});
+  check_eq(r.u, Cplx{kMin18, 0}, "u' clips from D·w");
+  // D = -1, w = -131072: z = 131072 -> 131071.
+  d.d = Cplx{-kOneQ3, 0};
+  entry.ff = Cplx{kMin18, 0};
+  r = kudu::controller(cfg, d, entry, Cplx{0, 0});
+  check_eq(r.u, Cplx{kMax18, 0}, "u' clips from -(-1)");
+
+  // Detector negation of -2^17.
+  kudu::Detector det(cfg);
+  det.reset();
+  det.step(5, 1);
+  check_eq(det.step(kMin18, 2), Cplx{kMax18, -5}, "detector p=2 negates -2^17 to 2^17-1");
+  check_eq(det.step(7, 3), Cplx{kMax18, 7}, "detector p=3 negates previous -2^17");
+  det.reset();
+  check_eq(det.step(kMin18, 1), Cplx{0, kMax18}, "detector p=1 negates -2^17, history reset");
+  check_eq(kudu::neg_sat(kMin18, kDataW), kMax18, "neg_sat(-2^17)");
+  check_eq(kudu::neg_sat(kMax18, kDataW), -kMax18, "neg_sat(2^17-1)");
+
+  // Up-conversion negation of -2^17.
+  const Cplx low{kMin18, kMin18};
+  check_eq(kudu::upconvert(low, 0, kDataW), kMin18, "upconvert p=0");
+  check_eq(kudu::upconvert(low, 1, kDataW), kMax18, "upconvert p=1 negation saturates");
+  check_eq(kudu::upconvert(low, 2, kDataW), kMax18, "upconvert p=2 negation saturates");
+  check_eq(kudu::upconvert(low, 3, kDataW), kMin18, "upconvert p=3");
+
+  // Emulator state: F = 2^31-1, a = d = 0, u = 131071. Each update adds
+  // round((2^31-1)·131071·2^13, 34) = round(134216703.9375) = 134216704.
+  kudu::Emulator emu(cfg);
+  kudu::Descriptor e;
+  e.f = Cplx{2147483647, 0};
+  emu.reset();
+  for (int k = 0; k < 16; ++k) emu.update(e, 0, Cplx{kMax18, 0}, Cplx{}, k == 0);
+  check_eq(emu.state(), Cplx{2147467264, 0}, "emulator state after 16 full-scale steps");
+  check_eq(emu.out(), Cplx{kMax18, 0}, "emulator output clips: round(2147467264, 13) = 262142");
+  emu.update(e, 0, Cplx{kMax18, 0}, Cplx{}, false);
+  check_eq(emu.state(), Cplx{2147483647, 0}, "emulator state clips at 2^31-1");
+  emu.update(e, 0, Cplx{kMax18, 0}, Cplx{}, false);
+  check_eq(emu.state(), Cplx{2147483647, 0}, "emulator state stays clipped");
+  // Negative: u = -131072 adds round(-(2^31-1)/16) = round(-134217727.9375) = -134217728;
+  // 16 steps reach -2^31 exactly, the 17th clips there. F im = 2^31-1 puts the same on Q.
+  e.f = Cplx{2147483647, 2147483647};
+  emu.reset();
+  for (int k = 0; k < 16; ++k) emu.update(e, 0, Cplx{kMin18, 0}, Cplx{}, k == 0);
+  check_eq(emu.state(), Cplx{-2147483648LL, -2147483648LL}, "emulator state reaches -2^31");
+  emu.update(e, 0, Cplx{kMin18, 0}, Cplx{}, false);
+  check_eq(emu.state(), Cplx{-2147483648LL, -2147483648LL}, "emulator state clips at -2^31");
+  check_eq(emu.out(), Cplx{kMin18, kMin18}, "emulator output at -2^31 is -2^17");
+  // Beam subtracts: u = ub gives no excitation at all.
+  emu.update(e, 0, Cplx{1000, -2000}, Cplx{1000, -2000}, true);
+  check_eq(emu.state(), Cplx{0, 0}, "emulator u = ub from cleared state stays zero");
+
+  // Detuning accumulator: start 2^31-1 -> acc 140737488289792; a slope of 2^31-1
+  // adds 34359738352 and clips at 2^47-1; dw = floor((2^47-1)/2^16) = 2^31-1.
+  kudu::Detuning det_gen;
+  kudu::Descriptor t;
+  t.detune_start = 2147483647;
+  t.fill_slope = 2147483647;
+  t.flat_slope = -2147483648LL;
+  det_gen.first(t);
+  check_eq(det_gen.acc(), 140737488289792LL, "detuning acc at first sample");
+  det_gen.step(1, t);
+  check_eq(det_gen.acc(), 140737488355327LL, "detuning acc clips at 2^47-1");
+  check_eq(det_gen.dw(), 2147483647, "dw at clipped acc");
+  // Floor: start -1 -> acc -65536; a flattop step of -2^31 adds -2^35.
+  t.detune_start = -1;
+  det_gen.first(t);
+  det_gen.step(2, t);
+  check_eq(det_gen.acc(), -65536LL - 34359738368LL, "detuning flattop step");
+  check_eq(det_gen.dw(), -524289, "dw floors: (-65536 - 2^35)/2^16");
+  t.fill_slope = 1;  // +16 in acc: dw = floor((-65536+16)/65536) = -1
+  det_gen.first(t);
+  det_gen.step(1, t);
+  check_eq(det_gen.dw(), -1, "dw truncates toward minus infinity");
+  det_gen.step(0, t);
+  check_eq(det_gen.acc(), -65520, "no step for a decay sample");
+
+  // Each of the eight saturation points alone raises the sample's flag.
+  {
+    kudu::Descriptor one;
+    one.c = Cplx{kOneQ3, 0};
+    one.d = Cplx{kOneQ3, 0};
+    one.fb_en = true;
+    one.ff_en = true;
+    kudu::TableEntry quiet;
+    quiet.gain = Cplx{kOneQ9, 0};
+    struct Single {
+      const char* name;
+      Cplx c, x, sp, ff, u0;
+    };
+    const Single singles[] = {
+        {"y re", {kMin18, 0}, {kMin18, 0}, {0, 0}, {kMax18, 0}, {0, 0}},
+        {"y im", {0, kMin18}, {kMin18, 0}, {0, 0}, {0, kMax18}, {0, 0}},
+        {"e re", {kOneQ3, 0}, {10, 0}, {kMin18, 0}, {131062, 0}, {0, 0}},
+        {"e im", {kOneQ3, 0}, {0, -10}, {0, kMax18}, {0, -131062}, {0, 0}},
+        {"w re", {kOneQ3, 0}, {0, 0}, {100000, 0}, {100000, 0}, {-200000 + 131072, 0}},
+        {"w im", {kOneQ3, 0}, {0, 0}, {0, -100000}, {0, -100000}, {0, 0}},
+        {"u re", {kOneQ3, 0}, {0, 0}, {0, 0}, {100000, 0}, {100000, 0}},
+        {"u im", {kOneQ3, 0}, {0, 0}, {0, 0}, {0, -100000}, {0, -100000}},
+    };
+    for (const Single& c : singles) {
+      one.c = c.c;
+      one.u0 = c.u0;
+      quiet.sp = c.sp;
+      quiet.ff = c.ff;
+      const kudu::CtrlResult single = kudu::controller(cfg, one, quiet, c.x);
+      check(single.sat, std::string("saturation of ") + c.name + " alone sets the flag");
+    }
+    one.c = Cplx{kOneQ3, 0};
+    one.u0 = Cplx{0, 0};
+    quiet.sp = Cplx{1000, -1000};
+    quiet.ff = Cplx{-500, 700};
+    const kudu::CtrlResult calm = kudu::controller(cfg, one, quiet, Cplx{200, 300});
+    check_eq(calm.u, Cplx{300, -600}, "in-range path: u = (SP - y) + FF");
+    check(!calm.sat, "in-range path raises no flag");
+  }
+
+  // round_half_up and saturate primitives.
+  check_eq(static_cast<int64_t>(kudu::round_half_up(-3, 1)), -1, "round(-1.5) = -1");
+  check_eq(static_cast<int64_t>(kudu::round_half_up(3, 1)), 2, "round(1.5) = 2");
+  check_eq(static_cast<int64_t>(kudu::round_half_up(-5, 2)), -1, "round(-1.25) = -1");
+  check_eq(static_cast<int64_t>(kudu::round_half_up(7, 0)), 7, "shift 0 is identity");
+  bool clipped = false;
+  check_eq(kudu::saturate(131072, 18, &clipped), kMax18, "saturate high");
+  check(clipped, "saturate reports the clamp");
+  clipped = false;
+  check_eq(kudu::saturate(-131072, 18, &clipped), kMin18, "saturate at min passes");
+  check(!clipped, "saturate in range does not report");
+  check_eq(kudu::sign_extend(0x3FFFF, 18), -1, "sign_extend all ones");
+  check_eq(kudu::sign_extend(0xFFFC0000ULL | 0x1FFFF, 18), kMax18, "sign_extend ignores upper bits");
+}
+
+// ---------------------------------------------------------------------------
+// (5) Up-conversion over four phases, then detection, gives the phasor back
+// ---------------------------------------------------------------------------
+void test_detector_inverse() {
+  const kudu::Config cfg{kDataW, 32};
+  std::mt19937_64 rng(0x1234);
+  std::vector<Cplx> phasors = {{kMax18, kMax18}, {kMax18, -kMax18}, {0, 0}, {1, -1}, {-kMax18, 5}};
+  for (int i = 0; i < 200; ++i) {
+    phasors.push_back(Cplx{static_cast<int64_t>(rng() % 262143) - kMax18,
+                           static_cast<int64_t>(rng() % 262143) - kMax18});
+  }
+  int mismatches = 0;
+  for (const Cplx& v : phasors) {
+    kudu::Detector det(cfg);
+    det.reset();
+    const int start_phase = static_cast<int>(rng() & 3);
+    for (int n = 0; n < 12; ++n) {
+      const int phase = (start_phase + n) & 3;
+      const Cplx iq = det.step(kudu::upconvert(v, phase, kDataW), phase);
+      if (n >= 1 && iq != v) ++mismatches;  // needs one earlier sample of the same phasor
+    }
+  }
+  check(mismatches == 0, "detector inverts up-conversion at every phase (" +
+                             std::to_string(mismatches) + " mismatches)");
+  // The one value that cannot come back: a -2^17 component negated on the way.
+  kudu::Detector det(cfg);
+  det.reset();
+  const Cplx edge{kMin18, 0};
+  det.step(kudu::upconvert(edge, 1, kDataW), 1);
+  check_eq(det.step(kudu::upconvert(edge, 2, kDataW), 2), Cplx{-kMax18, 0},
+           "-2^17 comes back as -(2^17-1) through two saturating negations");
+}
+
+// ---------------------------------------------------------------------------
+// (6) Descriptor coding and validation
+// ---------------------------------------------------------------------------
+bool same(const kudu::Descriptor& a, const kudu::Descriptor& b) {
+  return a.tag == b.tag && a.fb_en == b.fb_en && a.ff_en == b.ff_en && a.cap_en == b.cap_en &&
+         a.det_emu == b.det_emu && a.emu_ext == b.emu_ext && a.fill_len == b.fill_len &&
+         a.flat_len == b.flat_len && a.decay_len == b.decay_len && a.sp_base == b.sp_base &&
+         a.gain_base == b.gain_base && a.ff_base == b.ff_base && a.ucap_base == b.ucap_base &&
+         a.vcap_base == b.vcap_base && a.status_base == b.status_base && a.c == b.c &&
+         a.d == b.d && a.u0 == b.u0 && a.f == b.f && a.w_half_t == b.w_half_t &&
+         a.detune_start == b.detune_start && a.fill_slope == b.fill_slope &&
+         a.flat_slope == b.flat_slope && a.ub == b.ub && a.ub_start == b.ub_start &&
+         a.ub_len == b.ub_len;
+}
+
+kudu::Descriptor random_desc(std::mt19937_64& rng) {
+  auto data = [&rng]() { return static_cast<int64_t>(rng() % 262144) - 131072; };
+  auto i32 = [&rng]() { return static_cast<int64_t>(static_cast<int32_t>(rng())); };
+  kudu::Descriptor d;
+  d.tag = static_cast<uint32_t>(rng());
+  d.fb_en = rng() & 1;
+  d.ff_en = rng() & 1;
+  d.cap_en = rng() & 1;
+  d.det_emu = rng() & 1;
+  d.emu_ext = rng() & 1;
+  d.fill_len = rng() & 0xFFFF;
+  d.flat_len = rng() & 0xFFFF;
+  d.decay_len = rng() & 0xFFFF;
+  d.sp_base = static_cast<uint32_t>(rng());
+  d.gain_base = static_cast<uint32_t>(rng());
+  d.ff_base = static_cast<uint32_t>(rng());
+  d.ucap_base = static_cast<uint32_t>(rng());
+  d.vcap_base = static_cast<uint32_t>(rng());
+  d.status_base = static_cast<uint32_t>(rng());
+  d.c = Cplx{data(), data()};
+  d.d = Cplx{data(), data()};
+  d.u0 = Cplx{data(), data()};
+  d.f = Cplx{i32(), i32()};
+  d.w_half_t = i32();
+  d.detune_start = i32();
+  d.fill_slope = i32();
+  d.flat_slope = i32();
+  d.ub = Cplx{data(), data()};
+  d.ub_start = rng() & 0xFFFF;
+  d.ub_len = rng() & 0xFFFF;
+  return d;
+}
+
+void test_descriptor() {
+  const kudu::Config cfg{kDataW, 32};
+  std::mt19937_64 rng(0xdec0de);
+  int round_trip_bad = 0;
+  int layout_bad = 0;
+  for (int i = 0; i < 500; ++i) {
+    const kudu::Descriptor d = random_desc(rng);
+    uint64_t words[16];
+    kudu::encode_descriptor(d, words);
+    if (!same(kudu::decode_descriptor(words, cfg), d)) ++round_trip_bad;
+    // Layout of section 5.1, spot checks on the raw words.
+    if ((words[0] & 0xFFFFFFFFULL) != d.tag || words[15] != d.tag) ++layout_bad;
+    if (((words[0] >> 32) & 0x1F) != (static_cast<uint64_t>(d.fb_en) | (d.ff_en << 1) |
+                                      (d.cap_en << 2) | (d.det_emu << 3) | (d.emu_ext << 4))) {
+      ++layout_bad;
+    }
+    if ((words[0] >> 37) != 0 || words[13] != 0 || words[14] != 0) ++layout_bad;
+    if ((words[1] & 0xFFFF) != d.fill_len || ((words[1] >> 16) & 0xFFFF) != d.flat_len ||
+        ((words[1] >> 32) & 0xFFFF) != d.decay_len || (words[1] >> 48) != 0) {
+      ++layout_bad;
+    }
+    if ((words[4] >> 32) != d.status_base || (words[2] >> 32) != d.gain_base) ++layout_bad;
+    // Data-width fields are written sign-extended to their 32-bit lanes.
+    if (static_cast<int32_t>(words[5] & 0xFFFFFFFFULL) != d.c.re ||
+        static_cast<int32_t>(words[5] >> 32) != d.c.im) {
+      ++layout_bad;
+    }
+    if (static_cast<int32_t>(words[9] >> 32) != d.detune_start ||
+        static_cast<int32_t>(words[10] & 0xFFFFFFFFULL) != d.fill_slope) {
+      ++layout_bad;
+    }
+    if ((words[12] & 0xFFFF) != d.ub_start || ((words[12] >> 16) & 0xFFFF) != d.ub_len) ++layout_bad;
+    // Upper lane bits of data-width fields and reserved bits are ignored on read.
+    words[5] ^= 0xABC00000ABC00000ULL;
+    words[11] ^= 0x55500000AAA00000ULL;
+    words[0] |= 0xFFFFFFE000000000ULL;
+    words[13] = ~0ULL;
+    words[12] |= 0xFFFFFFFF00000000ULL;
+    if (!same(kudu::decode_descriptor(words, cfg), d)) ++round_trip_bad;
+  }
+  check(round_trip_bad == 0, "descriptor encode/decode round trip (" +
+                                 std::to_string(round_trip_bad) + " bad)");
+  check(layout_bad == 0, "descriptor word layout (" + std::to_string(layout_bad) + " bad)");
+  check_eq(kudu::unpack_cplx(kudu::pack_cplx(Cplx{kMin18, -1}), kDataW), Cplx{kMin18, -1},
+           "pack/unpack complex");
+  check(kudu::pack_cplx(Cplx{-1, 2}) == 0x00000002FFFFFFFFULL, "pack sign-extends to lanes");
+
+  // Validation cases of section 8.4.
+  const int max_samples = 4096;
+  kudu::Descriptor v;
+  v.fill_len = 100;
+  v.flat_len = 200;
+  v.decay_len = 300;
+  v.fb_en = true;
+  v.ff_en = true;
+  v.cap_en = true;
+  v.sp_base = 0x1000;
+  v.gain_base = 0x2000;
+  v.ff_base = 0x3000;
+  v.ucap_base = 0x4000;
+  v.vcap_base = 0x8000;
+  v.status_base = 0xC000;
+  auto result = [&](const kudu::Descriptor& desc, int aw) {
+    return kudu::validate_descriptor(desc, max_samples, aw);
+  };
+  auto expect = [&](const kudu::Descriptor& desc, int aw, bool len_err, bool align_err,
+                    bool status_ok, const std::string& what) {
+    const kudu::FetchResult r = result(desc, aw);
+    check(r.len_err == len_err && r.align_err == align_err && r.status_ok == status_ok &&
+              !r.bus_err && !r.torn && r.ok() == (!len_err && !align_err),
+          "validate " + what);
+  };
+  expect(v, 32, false, false, true, "good descriptor");
+  kudu::Descriptor c = v;
+  c.fill_len = c.flat_len = c.decay_len = 0;
+  expect(c, 32, true, false, true, "len 0");
+  c = v;
+  c.decay_len = max_samples - c.n_tab();
+  expect(c, 32, false, false, true, "len = MAX_SAMPLES");
+  c.decay_len += 1;
+  expect(c, 32, true, false, true, "len = MAX_SAMPLES + 1");
+  c = v;
+  c.fill_len = c.flat_len = 0;
+  c.decay_len = 4096;
+  expect(c, 32, false, false, true, "decay only");
+  struct BaseCase {
+    uint32_t kudu::Descriptor::*field;
+    const char* name;
+    bool kudu::Descriptor::*enable;
+  };
+  const BaseCase bases[] = {{&kudu::Descriptor::sp_base, "sp", &kudu::Descriptor::fb_en},
+                            {&kudu::Descriptor::gain_base, "gain", &kudu::Descriptor::fb_en},
+                            {&kudu::Descriptor::ff_base, "ff", &kudu::Descriptor::ff_en},
+                            {&kudu::Descriptor::ucap_base, "ucap", &kudu::Descriptor::cap_en},
+                            {&kudu::Descriptor::vcap_base, "vcap", &kudu::Descriptor::cap_en}};
+  for (const BaseCase& b : bases) {
+    c = v;
+    c.*b.field += 4;
+    expect(c, 32, false, true, true, std::string(b.name) + " misaligned");
+    c.*b.enable = false;
+    expect(c, 32, false, false, true, std::string(b.name) + " misaligned but unused");
+    // Buffer end at 2^16 with AXI_AW = 16: last byte 0xFFFF is legal, 8 more is not.
+    c = v;
+    c.sp_base = 0x0000;
+    c.gain_base = 0x1000;
+    c.ff_base = 0x2000;
+    c.ucap_base = 0x3000;
+    c.vcap_base = 0x5000;
+    c.status_base = 0x8000;
+    expect(c, 16, false, false, true, "all buffers inside 2^16");
+    const uint32_t words = b.enable == &kudu::Descriptor::cap_en ? c.n_all() : c.n_tab();
+    c.*b.field = 0x10000 - 8 * words;
+    expect(c, 16, false, false, true, std::string(b.name) + " buffer ends at 2^AXI_AW");
+    c.*b.field += 8;
+    expect(c, 16, false, true, true, std::string(b.name) + " buffer beyond 2^AXI_AW");
+    c.*b.enable = false;
+    expect(c, 16, false, false, true, std::string(b.name) + " beyond but unused");
+  }
+  // The capture buffers hold n_all words, the tables n_tab words.
+  c = v;
+  c.ucap_base = 0xFFFFFFFFu - 8 * c.n_all() + 1;
+  expect(c, 32, false, false, true, "ucap ends at 2^32");
+  c.ucap_base = 0xFFFFFFFFu - 8 * c.n_tab() + 1;
+  expect(c, 32, false, true, true, "ucap sized by n_tab runs beyond 2^32");
+  // Status base: 16-byte alignment and the record inside the address space.
+  c = v;
+  c.status_base = 0xC008;
+  expect(c, 32, false, true, false, "status 8-aligned only");
+  c.status_base = 0xFFFFFFF0u;
+  expect(c, 32, false, false, true, "status record ends at 2^32");
+  c.status_base = 0xFFF0;
+  expect(c, 16, false, false, true, "status record ends at 2^16");
+  c.status_base = 0x10000;
+  expect(c, 16, false, true, false, "status beyond 2^16");
+  // Both errors together.
+  c = v;
+  c.decay_len = 5000;
+  c.sp_base = 0x1001;
+  expect(c, 32, true, true, true, "len_err and align_err together");
+  c.status_base = 0x4;
+  expect(c, 32, true, true, false, "len_err, align_err and bad status");
+}
+
+// ---------------------------------------------------------------------------
+// (7) Model::tick pulse phasing
+// ---------------------------------------------------------------------------
+struct Harness {
+  kudu::Model model{kudu::Config{kDataW, 32}};
+  std::mt19937_64 rng{0x7e57};
+  kudu::TickOut last;
+  kudu::TickOut tick(const kudu::TickIn& in) {
+    watchdog();
+    last = model.tick(in);
+    return last;
+  }
+  kudu::TickIn random_in() {
+    kudu::TickIn in;
+    in.adc = static_cast<int64_t>(rng() % 262144) - 131072;
+    in.ext = Cplx{static_cast<int64_t>(rng() % 20001) - 10000, static_cast<int64_t>(rng() % 20001) - 10000};
+    return in;
+  }
+};
+
+// First-sample field from the spec: the state starts from zero, so
+// v_0 = round((F·(u - ub))·2^(SF-N+1), 34), then the output rounding.
+Cplx first_sample_v(const Cplx& f, const Cplx& u, const Cplx& ub) {
+  const __int128 er = u.re - ub.re;
+  const __int128 ei = u.im - ub.im;
+  const __int128 scale = static_cast<__int128>(1) << 13;  // SF - N + 1 at STATE_W = 32
+  const __int128 half34 = static_cast<__int128>(1) << 33;
+  const __int128 sr = ((f.re * er - f.im * ei) * scale + half34) >> 34;
+  const __int128 si = ((f.re * ei + f.im * er) * scale + half34) >> 34;
+  return Cplx{static_cast<int64_t>((sr + 4096) >> 13), static_cast<int64_t>((si + 4096) >> 13)};
+}
+
+kudu::Descriptor base_pulse(uint32_t tag) {
+  kudu::Descriptor d;
+  d.tag = tag;
+  d.ff_en = true;
+  d.cap_en = true;
+  d.c = Cplx{kOneQ3, 0};
+  d.d = Cplx{kOneQ3, 0};
+  d.u0 = Cplx{100, -50};
+  d.w_half_t = kTeslaWHalfT;
+  d.f = Cplx{60000000, -25000000};
+  d.fill_len = 5;
+  d.flat_len = 7;
+  d.decay_len = 6;
+  d.detune_start = 1000;
+  d.fill_slope = 13288;   // acc +212608 per fill sample
+  d.flat_slope = -8192;   // acc -131072 per flattop sample: dw -2
+  d.ub = Cplx{300, 200};
+  d.ub_start = 3;
+  d.ub_len = 6;
+  return d;
+}
+
+std::vector<kudu::TableEntry> ff_tables(const kudu::Descriptor& d, int64_t scale) {
+  std::vector<kudu::TableEntry> tables(d.n_tab());
+  for (uint32_t k = 0; k < d.n_tab(); ++k) {
+    tables[k].ff = Cplx{scale * (static_cast<int64_t>(k) + 1), -scale * static_cast<int64_t>(k)};
+    tables[k].sp = Cplx{77777, -77777};  // unused with fb_en clear
+    tables[k].gain = Cplx{128000, 0};
+  }
+  return tables;
+}
+
+struct PulseLog {
+  int fill = 0, flat = 0, decay = 0, idle_after = 0, captured = 0;
+  int drive_outside = 0, drive_wrong = 0, capture_wrong = 0, beam_wrong = 0, dw_wrong = 0;
+  int emu_drive_wrong = 0, if_wrong = 0, phase_wrong = 0, x_wrong = 0;
+  Cplx first_v;
+  bool first_seen = false;
+};
+
+// Runs one pulse from arm to ticks_after idle ticks past its end and checks every
+// tick against the spec's sample rules.
+PulseLog run_pulse(Harness& h, const kudu::Descriptor& d, const std::vector<kudu::TableEntry>& tables,
+                   int ticks_until_first, int ticks_after, int abort_at = -1, int abort_call_tick = -1) {
+  PulseLog log;
+  h.model.arm_pulse(d, tables, ticks_until_first);
+  check(h.model.pulse_running(), "pulse running once armed");
+  int64_t acc = 0;
+  bool have_acc = false;
+  const int total = ticks_until_first + static_cast<int>(d.n_all()) + ticks_after;
+  int expected_phase = (h.last.phase + 1) & 3;
+  int64_t prev_if = h.last.emu_if_next;
+  int64_t held_dw = h.last.dw;
+  for (int t = 1; t <= total; ++t) {
+    if (t == abort_call_tick) h.model.abort_from(abort_at);
+    const kudu::TickIn in = h.random_in();
+    const kudu::TickOut o = h.tick(in);
+    if (o.phase != expected_phase) ++log.phase_wrong;
+    expected_phase = (expected_phase + 1) & 3;
+    const int k = t - ticks_until_first;  // nominal sample index
+    const bool in_pulse = k >= 0 && k < static_cast<int>(d.n_all());
+    const bool aborted = in_pulse && abort_at >= 0 && k >= abort_at;
+    const bool cut_before_load = abort_at == 0;
+    // IF mux: the new det_emu from sample 0 on (unless cut before the load).
+    const bool det_emu = h.model.active().det_emu;
+    if (o.x != (det_emu ? prev_if : in.adc)) ++log.x_wrong;
+    if (o.emu_if_next != kudu::upconvert(o.emu_v, (o.phase + 1) & 3, kDataW)) ++log.if_wrong;
+    prev_if = o.emu_if_next;
+    if (!in_pulse) {
+      if (o.role != kudu::Role::Idle || o.index != -1) ++log.phase_wrong;
+      if (k >= 0) ++log.idle_after;
+      if (o.dac != Cplx{} || o.capture || o.drive_en || o.emu_drive != Cplx{} || o.emu_beam != Cplx{}) {
+        ++log.drive_outside;
+      }
+      if (o.dw != held_dw) ++log.dw_wrong;
+      continue;
+    }
+    if (o.index != k || o.aborted != aborted) ++log.phase_wrong;
+    const bool fill = k < static_cast<int>(d.fill_len);
+    const bool flat = !fill && k < static_cast<int>(d.n_tab());
+    const kudu::Role want_role = fill ? kudu::Role::Fill : (flat ? kudu::Role::Flattop : kudu::Role::Decay);
+    if (o.role != want_role) ++log.phase_wrong;
+    if (o.role == kudu::Role::Fill) ++log.fill;
+    if (o.role == kudu::Role::Flattop) ++log.flat;
+    if (o.role == kudu::Role::Decay) ++log.decay;
+    const bool drive_en = (fill || flat) && !aborted;
+    if (o.drive_en != drive_en) ++log.drive_wrong;
+    if (drive_en) {
+      // fb_en clear, C = D = 1: u' = sat(FF_k + u0).
+      const Cplx ff = d.ff_en ? tables[k].ff : Cplx{};
+      Cplx want{clamp18(ff.re + d.u0.re), clamp18(ff.im + d.u0.im)};
+      if (!d.fb_en && o.dac != want) ++log.drive_wrong;
+      const Cplx emu_want = d.emu_ext ? in.ext : o.dac;
+      if (o.emu_drive != emu_want) ++log.emu_drive_wrong;
+    } else if (o.dac != Cplx{} || o.emu_drive != Cplx{}) {
+      ++log.drive_outside;
+    }
+    const bool capture = !aborted && d.cap_en;
+    if (o.capture != capture) ++log.capture_wrong;
+    if (capture) {
+      ++log.captured;
+      if (o.cap_u != o.dac || o.cap_v != o.ctrl.y) ++log.capture_wrong;
+      if (d.c == Cplx{kOneQ3, 0} && o.cap_v != o.iq) ++log.capture_wrong;  // y = x at C = 1
+    }
+    const bool beam = !aborted && k >= static_cast<int>(d.ub_start) &&
+                      k < static_cast<int>(d.ub_start + d.ub_len);
+    if (o.emu_beam != (beam ? d.ub : Cplx{})) ++log.beam_wrong;
+    // Detuning of 6.5: start at sample 0, then a step by the sample's own phase.
+    if (!aborted) {
+      if (k == 0) {
+        acc = d.detune_start * 65536;
+        have_acc = true;
+      } else if (have_acc) {
+        acc += 16 * (fill ? d.fill_slope : (flat ? d.flat_slope : 0));
+      }
+      if (have_acc && o.dw != (acc >> 16)) ++log.dw_wrong;
+    } else if (o.dw != held_dw) {
+      ++log.dw_wrong;
+    }
+    held_dw = o.dw;
+    if (k == 0 && !cut_before_load) {
+      log.first_seen = true;
+      log.first_v = o.emu_v;
+      const Cplx want_v = first_sample_v(d.f, o.emu_drive, o.emu_beam);
+      check_eq(o.emu_v, want_v, "emulator v_0 = F·(u_0 - ub_0) rounded, tag " + std::to_string(d.tag));
+    }
+  }
+  return log;
+}
+
+void check_log(const PulseLog& log, const kudu::Descriptor& d, int abort_at, const std::string& name) {
+  const int n_fill = static_cast<int>(d.fill_len);
+  const int n_flat = static_cast<int>(d.flat_len);
+  const int n_decay = static_cast<int>(d.decay_len);
+  check(log.fill == n_fill && log.flat == n_flat && log.decay == n_decay,
+        name + ": fill/flattop/decay counts " + std::to_string(log.fill) + "/" +
+            std::to_string(log.flat) + "/" + std::to_string(log.decay));
+  const int n_active = abort_at < 0 ? n_fill + n_flat + n_decay : abort_at;
+  check(log.captured == (d.cap_en ? n_active : 0), name + ": captured samples");
+  check(log.phase_wrong == 0, name + ": IF phase, role and index of every tick");
+  check(log.x_wrong == 0, name + ": IF mux follows the active det_emu");
+  check(log.if_wrong == 0, name + ": emu_if_next is the up-conversion for the next phase");
+  check(log.drive_outside == 0, name + ": drive zero outside fill/flattop and after abort");
+  check(log.drive_wrong == 0, name + ": drive value and drive_en");
+  check(log.emu_drive_wrong == 0, name + ": emulator drive source");
+  check(log.capture_wrong == 0, name + ": capture flags and words");
+  check(log.beam_wrong == 0, name + ": beam window");
+  check(log.dw_wrong == 0, name + ": detuning broken line and hold");
+}
+
+void test_model_tick() {
+  Harness h;
+  h.model.reset();
+  // After reset: phase 0 first, idle, all zero.
+  for (int t = 0; t < 6; ++t) {
+    const kudu::TickIn in = h.random_in();
+    const kudu::TickOut o = h.tick(in);
+    check(o.phase == (t & 3), "IF phase counts from 0 after reset");
+    check(o.role == kudu::Role::Idle && o.index == -1 && o.dac == Cplx{} && !o.capture,
+          "idle after reset");
+    check(o.x == in.adc && o.emu_v == Cplx{} && o.emu_if_next == 0, "reset: ADC in, emulator zero");
+  }
+  check(!h.model.pulse_running(), "nothing running after reset");
+
+  // Pulse 1 (tag 1): ADC detector, FF drive, leaves the emulator charged.
+  kudu::Descriptor p1 = base_pulse(1);
+  p1.decay_len = 2;
+  const auto t1 = ff_tables(p1, 9000);
+  check_log(run_pulse(h, p1, t1, 3, 4), p1, -1, "pulse1");
+  check(h.model.active().tag == 1, "pulse1 active after its first sample");
+  check(h.last.emu_v != Cplx{}, "emulator charged after pulse1");
+  check_eq(h.model.sat_count(), 0, "pulse1 sat_count");
+
+  // Pulse 2 (tag 2): switches to the emulator detector input; the active set must
+  // change exactly at the first sample; the emulator state is cleared there.
+  kudu::Descriptor p2 = base_pulse(2);
+  p2.det_emu = true;
+  p2.fill_len = 9;
+  p2.flat_len = 11;
+  p2.decay_len = 13;
+  p2.ub_start = 0;
+  p2.ub_len = 4;
+  const auto t2 = ff_tables(p2, 5000);
+  h.model.arm_pulse(p2, t2, 2);
+  kudu::TickIn in = h.random_in();
+  kudu::TickOut o = h.tick(in);
+  check(h.model.active().tag == 1 && o.x == in.adc && o.role == kudu::Role::Idle,
+        "tick before pulse2's first sample still runs on pulse1's set");
+  const int64_t if_for_first = o.emu_if_next;
+  in = h.random_in();
+  o = h.tick(in);
+  check(h.model.active().tag == 2 && o.index == 0, "pulse2 active at its first sample");
+  check_eq(o.x, if_for_first, "det_emu switches at the first sample");
+  check_eq(o.emu_v, first_sample_v(p2.f, o.emu_drive, o.emu_beam), "pulse2 v_0 from cleared state");
+  check(o.emu_beam == p2.ub, "beam at sample 0 with ub_start 0");
+  // Let pulse2 run out and check a few rules on the remainder.
+  int after = 0;
+  while ((h.model.pulse_running() || after < 3) && watchdog()) {
+    o = h.tick(h.random_in());
+    if (!h.model.pulse_running() && o.index < 0) ++after;
+  }
+  check(h.model.active().det_emu, "det_emu holds between pulses on the last active set");
+
+  // Pulse 3 (tag 3): back to the ADC, external drive into the emulator, full check.
+  kudu::Descriptor p3 = base_pulse(3);
+  p3.emu_ext = true;
+  p3.fill_len = 6;
+  p3.flat_len = 0;  // a zero-length phase is passed over
+  p3.decay_len = 5;
+  const auto t3 = ff_tables(p3, 3000);
+  const PulseLog l3 = run_pulse(h, p3, t3, 1, 3);
+  check_log(l3, p3, -1, "pulse3 ext drive, no flattop");
+  check(l3.first_seen, "pulse3 first sample seen");
+
+  // Pulse 4 (tag 4): no capture, fill of zero length.
+  kudu::Descriptor p4 = base_pulse(4);
+  p4.cap_en = false;
+  p4.fill_len = 0;
+  p4.flat_len = 4;
+  p4.decay_len = 3;
+  check_log(run_pulse(h, p4, ff_tables(p4, 1000), 5, 2), p4, -1, "pulse4 no capture, no fill");
+
+  // Pulse 5 (tag 5): abort from sample 7, announced while sample 4 runs.
+  kudu::Descriptor p5 = base_pulse(5);
+  p5.fill_len = 10;
+  p5.flat_len = 10;
+  p5.decay_len = 10;
+  p5.ub_start = 2;
+  p5.ub_len = 20;
+  const PulseLog l5 = run_pulse(h, p5, ff_tables(p5, 2000), 2, 2, 7, 2 + 4 + 1);
+  check_log(l5, p5, 7, "pulse5 abort from 7");
+
+  // Pulse 6 (tag 6): late start, aborted before sample 0: the active set never loads,
+  // so det_emu and the emulator keep pulse 5's settings.
+  kudu::Descriptor p6 = base_pulse(6);
+  p6.det_emu = true;
+  const PulseLog l6 = run_pulse(h, p6, ff_tables(p6, 2000), 3, 1, 0, 1);
+  check(h.model.active().tag == 5, "late start leaves the active set unloaded");
+  check(!l6.first_seen && l6.captured == 0, "late start: no sample runs");
+  check(l6.drive_outside == 0 && l6.x_wrong == 0 && l6.capture_wrong == 0, "late start: all off");
+
+  // Pulse 7 (tag 7): GAIN 250 feedback on a zero ADC: every fill/flattop sample
+  // saturates (e = SP = 0.5 FS, w clips), decay samples do not count.
+  kudu::Descriptor p7 = base_pulse(7);
+  p7.fb_en = true;
+  p7.ff_en = false;
+  p7.u0 = Cplx{0, 0};
+  p7.fill_len = 8;
+  p7.flat_len = 9;
+  p7.decay_len = 4;
+  std::vector<kudu::TableEntry> t7(p7.n_tab());
+  for (auto& entry : t7) {
+    entry.sp = Cplx{65536, -65536};
+    entry.gain = Cplx{128000, 0};
+  }
+  h.model.arm_pulse(p7, t7, 1);
+  int counted = 0;
+  for (uint32_t k = 0; k < p7.n_all(); ++k) {
+    kudu::TickIn zero_in;
+    o = h.tick(zero_in);
+    if (o.sat_counted) ++counted;
+    if (o.drive_en) check_eq(o.dac, Cplx{kMax18, kMin18}, "GAIN 250 drive clips to full scale");
+  }
+  check_eq(h.model.sat_count(), static_cast<int64_t>(p7.n_tab()), "sat_count counts fill+flattop");
+  check_eq(counted, static_cast<int64_t>(p7.n_tab()), "sat_counted per sample");
+
+  // Pulse 8: the same with an abort from sample 5: only 5 samples count.
+  p7.tag = 8;
+  h.model.arm_pulse(p7, t7, 2);
+  h.model.abort_from(5);
+  for (uint32_t k = 0; k < p7.n_all() + 1; ++k) h.tick(kudu::TickIn{});
+  check_eq(h.model.sat_count(), 5, "sat_count stops at the abort");
+
+  // Pulse 10: y clips on every sample (C = -4, ADC at -2^17), and the tables are
+  // left empty (read as zero); only fill and flattop samples count.
+  kudu::Descriptor p10 = base_pulse(10);
+  p10.c = Cplx{kMin18, 0};
+  p10.ff_en = false;
+  p10.fill_len = 3;
+  p10.flat_len = 2;
+  p10.decay_len = 6;
+  h.model.arm_pulse(p10, {}, 1);
+  int counted10 = 0;
+  int decay_sat = 0;
+  kudu::TickIn full_in;
+  full_in.adc = kMin18;
+  for (uint32_t k = 0; k < p10.n_all(); ++k) {
+    o = h.tick(full_in);
+    if (o.sat_counted) ++counted10;
+    if (o.role == kudu::Role::Decay && o.ctrl.sat) ++decay_sat;
+    if (o.drive_en) check_eq(o.dac, p10.u0, "empty tables: drive is u0");
+  }
+  check_eq(decay_sat, 6, "y clips in decay too");
+  check_eq(counted10, 5, "decay saturation is not counted");
+  check_eq(h.model.sat_count(), 5, "sat_count of pulse 10");
+
+  // Arming while a pulse runs is an error; reset in mid-pulse returns to idle.
+  kudu::Descriptor p9 = base_pulse(9);
+  h.model.arm_pulse(p9, ff_tables(p9, 100), 1);
+  h.tick(h.random_in());
+  bool threw = false;
+  try {
+    h.model.arm_pulse(p9, ff_tables(p9, 100), 1);
+  } catch (const std::logic_error&) {
+    threw = true;
+  }
+  check(threw, "arm_pulse during a running pulse is refused");
+  h.model.reset();
+  check(!h.model.pulse_running(), "reset mid-pulse: nothing running");
+  o = h.tick(h.random_in());
+  check(o.phase == 0 && o.role == kudu::Role::Idle && o.dac == Cplx{} && o.emu_v == Cplx{} &&
+            h.model.active().tag == 0,
+        "reset mid-pulse: idle, phase 0, emulator and active set cleared");
+}
+
+}  // namespace
+
+int main() {
+  test_decay();
+  test_decay_stall();
+  test_gain_saturation();
+  test_corners();
+  test_detector_inverse();
+  test_descriptor();
+  test_model_tick();
+  const bool pass = g_failures == 0 && g_checks > 100;
+  std::printf("MEASURED model_selfcheck checks=%d failures=%d steps=%ld\n", g_checks, g_failures, g_steps);
+  std::printf("RESULT %s model_selfcheck: %d checks, %d failed\n", pass ? "PASS" : "FAIL", g_checks,
+              g_failures);
+  return pass ? 0 : 1;
+}
