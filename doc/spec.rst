@@ -425,8 +425,16 @@ output's own LSB (2^-17) stops decaying when ω½T·|v| falls below half an LSB,
 at |v| ≈ 0.5/ω½T = 367 LSB (0.28 % of full scale), and its error against
 double precision then grows to hundreds of LSB. With STATE_W = 32 the state LSB
 is 2^-30, 2^13 times finer: the stall sits at 367 state LSB = 0.045 output LSB,
-below the output's resolution, and the decay follows |v_0|·exp(−ω½kT). The
-model self-check ``decay_stall`` in ``make test`` measures both cases.
+below the output's resolution. The model self-check ``decay_stall`` in
+``make test`` (run ``model_selfcheck``) measures both cases: 366 LSB for the
+19-bit state, none for 32 bits.
+
+Decay against exp(−ω½kT). With u = 0, Eq. (3) decays as (1 − ω½T)^k, which
+equals the continuous |v_0|·exp(−ω½kT) of the paper's Eq. (9) to first order
+only: the two differ by at most |v_0|·ω½T/(2e), 25 LSB for a state filled to
+0.77 of full scale and below 1 LSB for |v_0| under about 1,000 LSB. The
+emulator follows (1 − ω½T)^k within 1 LSB at every amplitude and
+exp(−ω½kT) within that first-order gap plus 1 LSB (``model_selfcheck``).
 
 6.5 Detuning generator
 ----------------------
@@ -439,10 +447,17 @@ LSB 2^-50:
 - at each later sample of the pulse: acc = sat_48(acc + slope·2^4), with the
   fill slope for a fill sample, the flattop slope for a flattop sample, no step
   for a decay sample;
-- between pulses acc holds.
+- between pulses, and for samples suppressed by an abort, acc holds.
 
 The emulator uses Δω_kT = floor(acc / 2^16), the E-format value (truncation,
 at most one LSB of 2^-34 low). After reset acc = 0.
+
+The generator steps in each sample's decision cycle (the controller's DAC-load
+cycle, section 8.2) with the role taken there, so a suppressed sample never
+steps it. Both candidate sums, acc + fill_slope·2^4 and acc + flat_slope·2^4,
+are formed ahead in two-stage split adds (acc changes only at a step, the
+slopes only at the active-set load), so the step itself is a select and
+Δω_kT is valid in the next cycle, when the emulator takes it.
 
 6.6 IF up-conversion
 --------------------
@@ -567,9 +582,9 @@ When both len_err and align_err hold, both flags are set. A pulse whose status
 record is not written still updates ``status_o`` and still raises the
 interrupt.
 
-Abort index. The abort takes effect at once: the role bits ``active``,
-``drive_en``, ``capture`` and ``beam`` clear in the cycle after the sequencer
-sees the cause, and ``force_zero`` clears the DAC outputs in the cycle after
+Abort index. The abort takes effect at once: every role bit but ``index``
+(``active``, ``first``, ``slope``, ``drive_en``, ``capture``, ``beam``) clears
+in the cycle after the sequencer sees the cause, and ``force_zero`` clears the DAC outputs in the cycle after
 that. Each sample's fate is decided in one cycle, the controller's DAC-load
 cycle (``pre_update``, the cycle before ``dac_update_o``): the controller takes
 the role there and passes it on as ``upd_role``, and the DAC value, the capture
@@ -600,7 +615,7 @@ beam          active and index in [ub_start, ub_start + ub_len)
 index         sample index k
 ============  ===========================================================
 
-An abort clears active, drive_en, capture and beam at once.
+An abort clears every field but index at once.
 
 8.4 Validation
 --------------
@@ -682,7 +697,8 @@ Datapath
     out sat_o                                            with dac_update_o: saturated and drive_en
 
   kudu_detuning
-    in  sample_i, first_i, slope_i (slope_sel_e)
+    in  sample_i                                         the decision cycle (controller's pre_update_o)
+    in  first_i, slope_i (slope_sel_e)                   the role's, taken with sample_i
     in  start_i[32], fill_slope_i[32], flat_slope_i[32]
     out dw_o[32]
 

@@ -119,10 +119,16 @@ module kudu_llrf
   // Descriptor sets, sequencer-facing signals
   // ---------------------------------------------------------------------------
   desc_t         shadow;
+  // The datapath reads only its coefficient fields of the active set, and only
+  // the low DATA_W bits of data-width lanes; the AXI master reads only the
+  // attribute fields of the sampled configuration; the emulator and capture
+  // read only the gating bits of the update role.
+  /* verilator lint_off UNUSEDSIGNAL */
   desc_t         active;
   cfg_t          cfg_sampled;
-  sample_role_t  role;
   sample_role_t  upd_role;
+  /* verilator lint_on UNUSEDSIGNAL */
+  sample_role_t  role;
   logic          force_zero;
   logic          pop;
   logic          load_active;

@@ -95,7 +95,10 @@ package kudu_pkg;
 
   function automatic desc_t desc_decode(input desc_raw_t raw);
     desc_t d;
+    // Reserved bits of words 1 and 12 are read and ignored.
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [63:0] w0, w1, w2, w3, w4, w9, w10, w12;
+    /* verilator lint_on UNUSEDSIGNAL */
     w0 = desc_word(raw, DwTagFlags);
     w1 = desc_word(raw, DwLengths);
     w2 = desc_word(raw, DwSpGain);
@@ -231,7 +234,6 @@ package kudu_pkg;
   localparam int unsigned AxiIwDefault = 4;
 
   localparam logic [1:0] AxiBurstIncr = 2'b01;
-  localparam logic [1:0] AxiRespOkay = 2'b00;
 
   typedef struct packed {
     logic [AxiIwDefault-1:0] id;
