@@ -633,19 +633,43 @@ With n_tab = fill_len + flat_len and n_all = n_tab + decay_len:
 
 - INCR bursts only, AxSIZE = 3 (8 bytes), all write strobes set, ID 0 in both
   directions, AxLOCK = 0, AxQOS = 0, AxCACHE and AxPROT from ``cfg_i``.
-- Bursts are at most BURST_LEN beats and never cross a 4 KB boundary.
+- Table and capture bursts are at most BURST_LEN beats and never cross a 4 KB
+  boundary. The descriptor is the one exception to BURST_LEN: it is always one
+  16-beat burst (128 bytes, aligned, so it never crosses 4 KB either).
 - Responses come in order per direction; R beats are steered by an in-order
   queue recording which client and stream each burst belongs to.
 - RREADY and BREADY are always high. A read burst is issued only when its
   beats have space reserved in the prefetch FIFO (or the descriptor buffer),
   so no R beat ever waits.
 - A write burst's AW is issued only when all its data is in the capture FIFO;
-  W beats follow without gaps in data availability.
+  W beats follow without gaps in data availability. The master takes a burst's
+  W data only after its AW was accepted.
+- A client may withdraw a request the master has not yet accepted (the
+  prefetch and capture do so on abort); the master latches only on acceptance.
 - At most 4 read bursts and 4 write bursts are outstanding.
 - Per sample: three table words in (24 bytes) and two capture words out (16
-  bytes), 40 bytes against about 4,000 bytes of bus capacity per microsecond;
-  16 FIFO entries ride out a 16 µs read stall; the 16-entry capture FIFO the
-  same on the write side.
+  bytes), 40 bytes against about 4,000 bytes of bus capacity per microsecond.
+  At 1 % bus load burst efficiency does not matter, so both FIFOs are kept
+  as near their ideal level as possible:
+
+  ============  ==========================================================
+  unit          burst rule
+  ============  ==========================================================
+  prefetch      per stream, round-robin; length min(BURST_LEN, free slots,
+                entries still to read, beats to the 4 KB page end); a slot is
+                reserved from issue until its entry is popped
+  capture       as soon as one sample is waiting: length min(BURST_LEN,
+                samples waiting, beats to the 4 KB end of the u and of the v
+                buffer); the u burst, then the v burst of the same samples,
+                then those entries are freed
+  ============  ==========================================================
+
+  In steady state both run one-beat bursts; after a stall they catch up with
+  full ones. The prefetch FIFO is then full (16 entries) and the capture FIFO
+  nearly empty whenever a stall begins, so each rides out a stall of 16 µs
+  less the refill latency and the phase of the stall against the tick.
+- ``stat_req`` is a one-cycle strobe; the capture unit writes the record only
+  when its FIFO is empty and no capture burst is outstanding.
 
 10. Unit interfaces
 ===================
