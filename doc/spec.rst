@@ -778,7 +778,6 @@ Control
 
   kudu_capture #(AXI_AW, DATA_W, BURST_LEN)
     in  start_i, ucap_base_i[32], vcap_base_i[32], n_samples_i[16], cap_en_i   taken at start_i
-    in  flush_i                                          level: write the remainder out
     in  abort_i                                          level: no new burst, discard the rest
     in  push_i, u_re_i[N], u_im_i[N], v_re_i[N], v_im_i[N]
     out overflow_o                                       strobe: push while full

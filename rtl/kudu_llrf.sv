@@ -469,7 +469,6 @@ module kudu_llrf
     .vcap_base_i    (shadow.vcap_base),
     .n_samples_i    (shadow.fill_len + shadow.flat_len + shadow.decay_len),
     .cap_en_i       (shadow.cap_en),
-    .flush_i        (cap_flush),
     .abort_i        (cap_abort),
     .push_i         (dac_update && upd_role.capture),
     .u_re_i         (dac_i),
