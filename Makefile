@@ -29,7 +29,7 @@ all: lint test elab
 lint:
 	$(VERILATOR) --lint-only -Wall --top-module kudu_llrf -f rtl/kudu_llrf.f
 	slang --top kudu_llrf -Wextra -Wpedantic --error-limit 50 -f rtl/kudu_llrf.f
-	verible-verilog-format --verify $(SV_SOURCES)
+	@for f in $(SV_SOURCES); do verible-verilog-format --verify $$f || { echo "format: $$f"; exit 1; }; done
 	@echo "lint: clean"
 
 # ---------------------------------------------------------------------------

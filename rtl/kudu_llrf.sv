@@ -4,40 +4,40 @@
 module kudu_llrf
   import kudu_pkg::*;
 #(
-  parameter int unsigned DATA_W      = 18,
-  parameter int unsigned STATE_W     = 32,
-  parameter int unsigned AXI_DW      = 64,
-  parameter int unsigned MAX_SAMPLES = 4096,
-  parameter int unsigned SAMPLE_DIV  = 500,
-  parameter int unsigned AXI_AW      = 32,
-  parameter int unsigned AXI_IW      = 4,
-  parameter int unsigned BURST_LEN   = 8,
-  parameter type         axi_req_t   = kudu_pkg::axi_req_t,
-  parameter type         axi_rsp_t   = kudu_pkg::axi_rsp_t
+    parameter int unsigned DATA_W      = 18,
+    parameter int unsigned STATE_W     = 32,
+    parameter int unsigned AXI_DW      = 64,
+    parameter int unsigned MAX_SAMPLES = 4096,
+    parameter int unsigned SAMPLE_DIV  = 500,
+    parameter int unsigned AXI_AW      = 32,
+    parameter int unsigned AXI_IW      = 4,
+    parameter int unsigned BURST_LEN   = 8,
+    parameter type         axi_req_t   = kudu_pkg::axi_req_t,
+    parameter type         axi_rsp_t   = kudu_pkg::axi_rsp_t
 ) (
-  input  logic                     clk_i,
-  input  logic                     rst_ni,
-  input  cfg_t                     cfg_i,
-  input  logic                     trig_i,
-  input  logic                     interlock_i,
-  output logic                     adc_strobe_o,
-  input  logic signed [DATA_W-1:0] adc_data_i,
-  output logic                     dac_update_o,
-  output logic signed [DATA_W-1:0] dac_i_o,
-  output logic signed [DATA_W-1:0] dac_q_o,
-  input  logic signed [DATA_W-1:0] ext_drive_i_i,
-  input  logic signed [DATA_W-1:0] ext_drive_q_i,
-  output logic signed [DATA_W-1:0] emu_if_o,
-  output logic                     emu_v_valid_o,
-  output logic signed [DATA_W-1:0] emu_v_i_o,
-  output logic signed [DATA_W-1:0] emu_v_q_o,
-  output axi_req_t                 axi_req_o,
-  input  axi_rsp_t                 axi_rsp_i,
-  output logic                     irq_o,
-  input  logic                     irq_ack_i,
-  output logic                     busy_o,
-  output phase_e                   phase_o,
-  output status_t                  status_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  cfg_t                     cfg_i,
+    input  logic                     trig_i,
+    input  logic                     interlock_i,
+    output logic                     adc_strobe_o,
+    input  logic signed [DATA_W-1:0] adc_data_i,
+    output logic                     dac_update_o,
+    output logic signed [DATA_W-1:0] dac_i_o,
+    output logic signed [DATA_W-1:0] dac_q_o,
+    input  logic signed [DATA_W-1:0] ext_drive_i_i,
+    input  logic signed [DATA_W-1:0] ext_drive_q_i,
+    output logic signed [DATA_W-1:0] emu_if_o,
+    output logic                     emu_v_valid_o,
+    output logic signed [DATA_W-1:0] emu_v_i_o,
+    output logic signed [DATA_W-1:0] emu_v_q_o,
+    output axi_req_t                 axi_req_o,
+    input  axi_rsp_t                 axi_rsp_i,
+    output logic                     irq_o,
+    input  logic                     irq_ack_i,
+    output logic                     busy_o,
+    output phase_e                   phase_o,
+    output status_t                  status_o
 );
 
   // ---------------------------------------------------------------------------
@@ -77,23 +77,23 @@ module kudu_llrf
   logic interlock_sync;
 
   kudu_sync #(
-    .WIDTH      (1),
-    .RESET_VALUE(1'b0)
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
   ) u_trig_sync (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .d_i   (trig_i),
-    .q_o   (trig_sync)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (trig_i),
+      .q_o   (trig_sync)
   );
 
   kudu_sync #(
-    .WIDTH      (1),
-    .RESET_VALUE(1'b0)
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
   ) u_interlock_sync (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .d_i   (interlock_i),
-    .q_o   (interlock_sync)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (interlock_i),
+      .q_o   (interlock_sync)
   );
 
   // ---------------------------------------------------------------------------
@@ -104,13 +104,13 @@ module kudu_llrf
   logic [1:0] if_phase;
 
   kudu_sample_timer #(
-    .SAMPLE_DIV(SAMPLE_DIV)
+      .SAMPLE_DIV(SAMPLE_DIV)
   ) u_timer (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .tick_o    (tick),
-    .pre_tick_o(pre_tick),
-    .if_phase_o(if_phase)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .tick_o    (tick),
+      .pre_tick_o(pre_tick),
+      .if_phase_o(if_phase)
   );
 
   assign adc_strobe_o = tick;
@@ -118,49 +118,49 @@ module kudu_llrf
   // ---------------------------------------------------------------------------
   // Descriptor sets, sequencer-facing signals
   // ---------------------------------------------------------------------------
-  desc_t         shadow;
+  desc_t                 shadow;
   // The datapath reads only its coefficient fields of the active set, and only
   // the low DATA_W bits of data-width lanes; the AXI master reads only the
   // attribute fields of the sampled configuration; the emulator and capture
   // read only the gating bits of the update role.
   /* verilator lint_off UNUSEDSIGNAL */
-  desc_t         active;
-  cfg_t          cfg_sampled;
-  sample_role_t  upd_role;
+  desc_t                 active;
+  cfg_t                  cfg_sampled;
+  sample_role_t          upd_role;
   /* verilator lint_on UNUSEDSIGNAL */
-  sample_role_t  role;
-  logic          force_zero;
-  logic          pop;
-  logic          load_active;
-  logic          fetch_start;
-  logic          fetch_abort;
-  logic          fetch_done;
-  fetch_result_t fetch_result;
-  logic          pf_start;
-  logic          pf_abort;
-  logic          pf_primed;
-  logic          pf_entry_valid;
-  logic          pf_rd_err;
-  logic          cap_start;
-  logic          cap_flush;
-  logic          cap_abort;
-  logic          cap_overflow;
-  logic          cap_wr_err;
-  logic          cap_idle;
-  logic          rd_idle;
-  logic          wr_idle;
-  logic          stat_req;
-  logic [31:0]   stat_addr;
-  status_rec_t   stat_rec;
-  logic          stat_done;
-  logic          stat_err;
+  sample_role_t          role;
+  logic                  force_zero;
+  logic                  pop;
+  logic                  load_active;
+  logic                  fetch_start;
+  logic                  fetch_abort;
+  logic                  fetch_done;
+  fetch_result_t         fetch_result;
+  logic                  pf_start;
+  logic                  pf_abort;
+  logic                  pf_primed;
+  logic                  pf_entry_valid;
+  logic                  pf_rd_err;
+  logic                  cap_start;
+  logic                  cap_flush;
+  logic                  cap_abort;
+  logic                  cap_overflow;
+  logic                  cap_wr_err;
+  logic                  cap_idle;
+  logic                  rd_idle;
+  logic                  wr_idle;
+  logic                  stat_req;
+  logic          [ 31:0] stat_addr;
+  status_rec_t           stat_rec;
+  logic                  stat_done;
+  logic                  stat_err;
 
   // ---------------------------------------------------------------------------
   // IF mux: ADC pins or the emulator, registered at the tick
   // ---------------------------------------------------------------------------
-  logic signed [N-1:0] emu_if;
-  logic signed [N-1:0] if_sample_q;
-  logic                if_valid_q;
+  logic signed   [N-1:0] emu_if;
+  logic signed   [N-1:0] if_sample_q;
+  logic                  if_valid_q;
 
   // Datapath register, qualified by if_valid_q.
   always_ff @(posedge clk_i) begin
@@ -185,16 +185,16 @@ module kudu_llrf
   logic signed [N-1:0] det_q;
 
   kudu_iq_detector #(
-    .DATA_W(DATA_W)
+      .DATA_W(DATA_W)
   ) u_detector (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .valid_i(if_valid_q),
-    .x_i    (if_sample_q),
-    .phase_i(if_phase),
-    .valid_o(det_valid),
-    .i_o    (det_i),
-    .q_o    (det_q)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(if_valid_q),
+      .x_i    (if_sample_q),
+      .phase_i(if_phase),
+      .valid_o(det_valid),
+      .i_o    (det_i),
+      .q_o    (det_q)
   );
 
   logic signed [N-1:0] tab_sp_re;
@@ -212,39 +212,39 @@ module kudu_llrf
   logic                sample_sat;
 
   kudu_ctrl_path #(
-    .DATA_W(DATA_W)
+      .DATA_W(DATA_W)
   ) u_ctrl (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .tick_i       (tick),
-    .tab_pop_i    (pop),
-    .tab_sp_re_i  (tab_sp_re),
-    .tab_sp_im_i  (tab_sp_im),
-    .tab_gain_re_i(tab_gain_re),
-    .tab_gain_im_i(tab_gain_im),
-    .tab_ff_re_i  (tab_ff_re),
-    .tab_ff_im_i  (tab_ff_im),
-    .det_valid_i  (det_valid),
-    .det_i_i      (det_i),
-    .det_q_i      (det_q),
-    .fb_en_i      (active.fb_en),
-    .ff_en_i      (active.ff_en),
-    .c_re_i       (active.c.re[N-1:0]),
-    .c_im_i       (active.c.im[N-1:0]),
-    .d_re_i       (active.d.re[N-1:0]),
-    .d_im_i       (active.d.im[N-1:0]),
-    .u0_re_i      (active.u0.re[N-1:0]),
-    .u0_im_i      (active.u0.im[N-1:0]),
-    .role_i       (role),
-    .force_zero_i (force_zero),
-    .pre_update_o (upd_load),
-    .dac_update_o (dac_update),
-    .dac_i_o      (dac_i),
-    .dac_q_o      (dac_q),
-    .upd_role_o   (upd_role),
-    .y_i_o        (field_i),
-    .y_q_o        (field_q),
-    .sat_o        (sample_sat)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .tick_i       (tick),
+      .tab_pop_i    (pop),
+      .tab_sp_re_i  (tab_sp_re),
+      .tab_sp_im_i  (tab_sp_im),
+      .tab_gain_re_i(tab_gain_re),
+      .tab_gain_im_i(tab_gain_im),
+      .tab_ff_re_i  (tab_ff_re),
+      .tab_ff_im_i  (tab_ff_im),
+      .det_valid_i  (det_valid),
+      .det_i_i      (det_i),
+      .det_q_i      (det_q),
+      .fb_en_i      (active.fb_en),
+      .ff_en_i      (active.ff_en),
+      .c_re_i       (active.c.re[N-1:0]),
+      .c_im_i       (active.c.im[N-1:0]),
+      .d_re_i       (active.d.re[N-1:0]),
+      .d_im_i       (active.d.im[N-1:0]),
+      .u0_re_i      (active.u0.re[N-1:0]),
+      .u0_im_i      (active.u0.im[N-1:0]),
+      .role_i       (role),
+      .force_zero_i (force_zero),
+      .pre_update_o (upd_load),
+      .dac_update_o (dac_update),
+      .dac_i_o      (dac_i),
+      .dac_q_o      (dac_q),
+      .upd_role_o   (upd_role),
+      .y_i_o        (field_i),
+      .y_q_o        (field_q),
+      .sat_o        (sample_sat)
   );
 
   assign dac_update_o = dac_update;
@@ -257,15 +257,15 @@ module kudu_llrf
   logic [EFmtW-1:0] detune;
 
   kudu_detuning u_detuning (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .sample_i    (if_valid_q),
-    .first_i     (role.first),
-    .slope_i     (role.slope),
-    .start_i     (active.detune_start),
-    .fill_slope_i(active.fill_slope),
-    .flat_slope_i(active.flat_slope),
-    .dw_o        (detune)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .sample_i    (if_valid_q),
+      .first_i     (role.first),
+      .slope_i     (role.slope),
+      .start_i     (active.detune_start),
+      .fill_slope_i(active.fill_slope),
+      .flat_slope_i(active.flat_slope),
+      .dw_o        (detune)
   );
 
   // The emulator sees zero drive and beam unless this sample's update role
@@ -289,27 +289,27 @@ module kudu_llrf
   logic emu_busy;
 
   kudu_emulator #(
-    .DATA_W (DATA_W),
-    .STATE_W(STATE_W)
+      .DATA_W (DATA_W),
+      .STATE_W(STATE_W)
   ) u_emulator (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .upd_i     (dac_update),
-    .first_i   (upd_role.first),
-    .if_phase_i(if_phase),
-    .drive_re_i(emu_drive_re),
-    .drive_im_i(emu_drive_im),
-    .beam_re_i (emu_beam_re),
-    .beam_im_i (emu_beam_im),
-    .w_half_t_i(active.w_half_t),
-    .dw_i      (detune),
-    .f_re_i    (active.f.re),
-    .f_im_i    (active.f.im),
-    .busy_o    (emu_busy),
-    .if_o      (emu_if),
-    .v_valid_o (emu_v_valid_o),
-    .v_re_o    (emu_v_i_o),
-    .v_im_o    (emu_v_q_o)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .upd_i     (dac_update),
+      .first_i   (upd_role.first),
+      .if_phase_i(if_phase),
+      .drive_re_i(emu_drive_re),
+      .drive_im_i(emu_drive_im),
+      .beam_re_i (emu_beam_re),
+      .beam_im_i (emu_beam_im),
+      .w_half_t_i(active.w_half_t),
+      .dw_i      (detune),
+      .f_re_i    (active.f.re),
+      .f_im_i    (active.f.im),
+      .busy_o    (emu_busy),
+      .if_o      (emu_if),
+      .v_valid_o (emu_v_valid_o),
+      .v_re_o    (emu_v_i_o),
+      .v_im_o    (emu_v_q_o)
   );
 
   assign emu_if_o = emu_if;
@@ -349,202 +349,202 @@ module kudu_llrf
   logic              wr_resp_err;
 
   kudu_axi_master #(
-    .AXI_AW   (AXI_AW),
-    .AXI_DW   (AXI_DW),
-    .AXI_IW   (AXI_IW),
-    .BURST_LEN(BURST_LEN),
-    .axi_req_t(axi_req_t),
-    .axi_rsp_t(axi_rsp_t)
+      .AXI_AW   (AXI_AW),
+      .AXI_DW   (AXI_DW),
+      .AXI_IW   (AXI_IW),
+      .BURST_LEN(BURST_LEN),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
   ) u_axi (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .rd_cache_i       (cfg_sampled.rd_cache),
-    .rd_prot_i        (cfg_sampled.rd_prot),
-    .wr_cache_i       (cfg_sampled.wr_cache),
-    .wr_prot_i        (cfg_sampled.wr_prot),
-    .desc_req_valid_i (desc_req_valid),
-    .desc_req_ready_o (desc_req_ready),
-    .desc_req_addr_i  (desc_req_addr),
-    .desc_req_len_i   (desc_req_len),
-    .desc_beat_valid_o(desc_beat_valid),
-    .desc_beat_data_o (desc_beat_data),
-    .desc_beat_last_o (desc_beat_last),
-    .desc_beat_err_o  (desc_beat_err),
-    .pf_req_valid_i   (pf_req_valid),
-    .pf_req_ready_o   (pf_req_ready),
-    .pf_req_addr_i    (pf_req_addr),
-    .pf_req_len_i     (pf_req_len),
-    .pf_req_tag_i     (pf_req_tag),
-    .pf_beat_valid_o  (pf_beat_valid),
-    .pf_beat_data_o   (pf_beat_data),
-    .pf_beat_last_o   (pf_beat_last),
-    .pf_beat_err_o    (pf_beat_err),
-    .pf_beat_tag_o    (pf_beat_tag),
-    .wr_req_valid_i   (wr_req_valid),
-    .wr_req_ready_o   (wr_req_ready),
-    .wr_req_addr_i    (wr_req_addr),
-    .wr_req_len_i     (wr_req_len),
-    .wr_data_valid_i  (wr_data_valid),
-    .wr_data_ready_o  (wr_data_ready),
-    .wr_data_i        (wr_data),
-    .wr_data_last_i   (wr_data_last),
-    .wr_resp_valid_o  (wr_resp_valid),
-    .wr_resp_err_o    (wr_resp_err),
-    .rd_idle_o        (rd_idle),
-    .wr_idle_o        (wr_idle),
-    .axi_req_o        (axi_req_o),
-    .axi_rsp_i        (axi_rsp_i)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .rd_cache_i       (cfg_sampled.rd_cache),
+      .rd_prot_i        (cfg_sampled.rd_prot),
+      .wr_cache_i       (cfg_sampled.wr_cache),
+      .wr_prot_i        (cfg_sampled.wr_prot),
+      .desc_req_valid_i (desc_req_valid),
+      .desc_req_ready_o (desc_req_ready),
+      .desc_req_addr_i  (desc_req_addr),
+      .desc_req_len_i   (desc_req_len),
+      .desc_beat_valid_o(desc_beat_valid),
+      .desc_beat_data_o (desc_beat_data),
+      .desc_beat_last_o (desc_beat_last),
+      .desc_beat_err_o  (desc_beat_err),
+      .pf_req_valid_i   (pf_req_valid),
+      .pf_req_ready_o   (pf_req_ready),
+      .pf_req_addr_i    (pf_req_addr),
+      .pf_req_len_i     (pf_req_len),
+      .pf_req_tag_i     (pf_req_tag),
+      .pf_beat_valid_o  (pf_beat_valid),
+      .pf_beat_data_o   (pf_beat_data),
+      .pf_beat_last_o   (pf_beat_last),
+      .pf_beat_err_o    (pf_beat_err),
+      .pf_beat_tag_o    (pf_beat_tag),
+      .wr_req_valid_i   (wr_req_valid),
+      .wr_req_ready_o   (wr_req_ready),
+      .wr_req_addr_i    (wr_req_addr),
+      .wr_req_len_i     (wr_req_len),
+      .wr_data_valid_i  (wr_data_valid),
+      .wr_data_ready_o  (wr_data_ready),
+      .wr_data_i        (wr_data),
+      .wr_data_last_i   (wr_data_last),
+      .wr_resp_valid_o  (wr_resp_valid),
+      .wr_resp_err_o    (wr_resp_err),
+      .rd_idle_o        (rd_idle),
+      .wr_idle_o        (wr_idle),
+      .axi_req_o        (axi_req_o),
+      .axi_rsp_i        (axi_rsp_i)
   );
 
   kudu_desc_fetch #(
-    .AXI_AW     (AXI_AW),
-    .MAX_SAMPLES(MAX_SAMPLES)
+      .AXI_AW     (AXI_AW),
+      .MAX_SAMPLES(MAX_SAMPLES)
   ) u_desc_fetch (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .start_i        (fetch_start),
-    .addr_i         (cfg_sampled.desc_addr),
-    .abort_i        (fetch_abort),
-    .rd_req_valid_o (desc_req_valid),
-    .rd_req_ready_i (desc_req_ready),
-    .rd_req_addr_o  (desc_req_addr),
-    .rd_req_len_o   (desc_req_len),
-    .rd_beat_valid_i(desc_beat_valid),
-    .rd_beat_data_i (desc_beat_data),
-    .rd_beat_last_i (desc_beat_last),
-    .rd_beat_err_i  (desc_beat_err),
-    .done_o         (fetch_done),
-    .result_o       (fetch_result),
-    .load_active_i  (load_active),
-    .shadow_o       (shadow),
-    .active_o       (active)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (fetch_start),
+      .addr_i         (cfg_sampled.desc_addr),
+      .abort_i        (fetch_abort),
+      .rd_req_valid_o (desc_req_valid),
+      .rd_req_ready_i (desc_req_ready),
+      .rd_req_addr_o  (desc_req_addr),
+      .rd_req_len_o   (desc_req_len),
+      .rd_beat_valid_i(desc_beat_valid),
+      .rd_beat_data_i (desc_beat_data),
+      .rd_beat_last_i (desc_beat_last),
+      .rd_beat_err_i  (desc_beat_err),
+      .done_o         (fetch_done),
+      .result_o       (fetch_result),
+      .load_active_i  (load_active),
+      .shadow_o       (shadow),
+      .active_o       (active)
   );
 
   kudu_prefetch #(
-    .AXI_AW   (AXI_AW),
-    .DATA_W   (DATA_W),
-    .BURST_LEN(BURST_LEN)
+      .AXI_AW   (AXI_AW),
+      .DATA_W   (DATA_W),
+      .BURST_LEN(BURST_LEN)
   ) u_prefetch (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .start_i        (pf_start),
-    .sp_base_i      (shadow.sp_base),
-    .gain_base_i    (shadow.gain_base),
-    .ff_base_i      (shadow.ff_base),
-    .n_entries_i    (shadow.fill_len + shadow.flat_len),
-    .fb_en_i        (shadow.fb_en),
-    .ff_en_i        (shadow.ff_en),
-    .abort_i        (pf_abort),
-    .rd_req_valid_o (pf_req_valid),
-    .rd_req_ready_i (pf_req_ready),
-    .rd_req_addr_o  (pf_req_addr),
-    .rd_req_len_o   (pf_req_len),
-    .rd_req_tag_o   (pf_req_tag),
-    .rd_beat_valid_i(pf_beat_valid),
-    .rd_beat_data_i (pf_beat_data),
-    .rd_beat_last_i (pf_beat_last),
-    .rd_beat_err_i  (pf_beat_err),
-    .rd_beat_tag_i  (pf_beat_tag),
-    .pop_i          (pop),
-    .entry_valid_o  (pf_entry_valid),
-    .primed_o       (pf_primed),
-    .rd_err_o       (pf_rd_err),
-    .sp_re_o        (tab_sp_re),
-    .sp_im_o        (tab_sp_im),
-    .gain_re_o      (tab_gain_re),
-    .gain_im_o      (tab_gain_im),
-    .ff_re_o        (tab_ff_re),
-    .ff_im_o        (tab_ff_im)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (pf_start),
+      .sp_base_i      (shadow.sp_base),
+      .gain_base_i    (shadow.gain_base),
+      .ff_base_i      (shadow.ff_base),
+      .n_entries_i    (shadow.fill_len + shadow.flat_len),
+      .fb_en_i        (shadow.fb_en),
+      .ff_en_i        (shadow.ff_en),
+      .abort_i        (pf_abort),
+      .rd_req_valid_o (pf_req_valid),
+      .rd_req_ready_i (pf_req_ready),
+      .rd_req_addr_o  (pf_req_addr),
+      .rd_req_len_o   (pf_req_len),
+      .rd_req_tag_o   (pf_req_tag),
+      .rd_beat_valid_i(pf_beat_valid),
+      .rd_beat_data_i (pf_beat_data),
+      .rd_beat_last_i (pf_beat_last),
+      .rd_beat_err_i  (pf_beat_err),
+      .rd_beat_tag_i  (pf_beat_tag),
+      .pop_i          (pop),
+      .entry_valid_o  (pf_entry_valid),
+      .primed_o       (pf_primed),
+      .rd_err_o       (pf_rd_err),
+      .sp_re_o        (tab_sp_re),
+      .sp_im_o        (tab_sp_im),
+      .gain_re_o      (tab_gain_re),
+      .gain_im_o      (tab_gain_im),
+      .ff_re_o        (tab_ff_re),
+      .ff_im_o        (tab_ff_im)
   );
 
   kudu_capture #(
-    .AXI_AW   (AXI_AW),
-    .DATA_W   (DATA_W),
-    .BURST_LEN(BURST_LEN)
+      .AXI_AW   (AXI_AW),
+      .DATA_W   (DATA_W),
+      .BURST_LEN(BURST_LEN)
   ) u_capture (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .start_i        (cap_start),
-    .ucap_base_i    (shadow.ucap_base),
-    .vcap_base_i    (shadow.vcap_base),
-    .n_samples_i    (shadow.fill_len + shadow.flat_len + shadow.decay_len),
-    .cap_en_i       (shadow.cap_en),
-    .abort_i        (cap_abort),
-    .push_i         (dac_update && upd_role.capture),
-    .u_re_i         (dac_i),
-    .u_im_i         (dac_q),
-    .v_re_i         (field_i),
-    .v_im_i         (field_q),
-    .overflow_o     (cap_overflow),
-    .wr_req_valid_o (wr_req_valid),
-    .wr_req_ready_i (wr_req_ready),
-    .wr_req_addr_o  (wr_req_addr),
-    .wr_req_len_o   (wr_req_len),
-    .wr_data_valid_o(wr_data_valid),
-    .wr_data_ready_i(wr_data_ready),
-    .wr_data_o      (wr_data),
-    .wr_data_last_o (wr_data_last),
-    .wr_resp_valid_i(wr_resp_valid),
-    .wr_resp_err_i  (wr_resp_err),
-    .stat_req_i     (stat_req),
-    .stat_addr_i    (stat_addr),
-    .stat_rec_i     (stat_rec),
-    .stat_done_o    (stat_done),
-    .stat_err_o     (stat_err),
-    .wr_err_o       (cap_wr_err),
-    .idle_o         (cap_idle)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (cap_start),
+      .ucap_base_i    (shadow.ucap_base),
+      .vcap_base_i    (shadow.vcap_base),
+      .n_samples_i    (shadow.fill_len + shadow.flat_len + shadow.decay_len),
+      .cap_en_i       (shadow.cap_en),
+      .abort_i        (cap_abort),
+      .push_i         (dac_update && upd_role.capture),
+      .u_re_i         (dac_i),
+      .u_im_i         (dac_q),
+      .v_re_i         (field_i),
+      .v_im_i         (field_q),
+      .overflow_o     (cap_overflow),
+      .wr_req_valid_o (wr_req_valid),
+      .wr_req_ready_i (wr_req_ready),
+      .wr_req_addr_o  (wr_req_addr),
+      .wr_req_len_o   (wr_req_len),
+      .wr_data_valid_o(wr_data_valid),
+      .wr_data_ready_i(wr_data_ready),
+      .wr_data_o      (wr_data),
+      .wr_data_last_o (wr_data_last),
+      .wr_resp_valid_i(wr_resp_valid),
+      .wr_resp_err_i  (wr_resp_err),
+      .stat_req_i     (stat_req),
+      .stat_addr_i    (stat_addr),
+      .stat_rec_i     (stat_rec),
+      .stat_done_o    (stat_done),
+      .stat_err_o     (stat_err),
+      .wr_err_o       (cap_wr_err),
+      .idle_o         (cap_idle)
   );
 
   // ---------------------------------------------------------------------------
   // Pulse sequencer
   // ---------------------------------------------------------------------------
   kudu_sequencer #(
-    .AXI_AW     (AXI_AW),
-    .MAX_SAMPLES(MAX_SAMPLES)
+      .AXI_AW     (AXI_AW),
+      .MAX_SAMPLES(MAX_SAMPLES)
   ) u_sequencer (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .cfg_i           (cfg_i),
-    .trig_i          (trig_sync),
-    .interlock_i     (interlock_sync),
-    .tick_i          (tick),
-    .pre_tick_i      (pre_tick),
-    .upd_load_i      (upd_load),
-    .dac_update_i    (dac_update),
-    .sat_i           (sample_sat),
-    .cfg_o           (cfg_sampled),
-    .fetch_start_o   (fetch_start),
-    .fetch_abort_o   (fetch_abort),
-    .fetch_done_i    (fetch_done),
-    .fetch_result_i  (fetch_result),
-    .shadow_i        (shadow),
-    .load_active_o   (load_active),
-    .pf_start_o      (pf_start),
-    .pf_abort_o      (pf_abort),
-    .pf_primed_i     (pf_primed),
-    .pf_entry_valid_i(pf_entry_valid),
-    .pop_o           (pop),
-    .cap_start_o     (cap_start),
-    .cap_flush_o     (cap_flush),
-    .cap_abort_o     (cap_abort),
-    .cap_overflow_i  (cap_overflow),
-    .cap_wr_err_i    (cap_wr_err),
-    .cap_idle_i      (cap_idle),
-    .rd_err_i        (pf_rd_err),
-    .rd_idle_i       (rd_idle),
-    .wr_idle_i       (wr_idle),
-    .stat_req_o      (stat_req),
-    .stat_addr_o     (stat_addr),
-    .stat_rec_o      (stat_rec),
-    .stat_done_i     (stat_done),
-    .stat_err_i      (stat_err),
-    .role_o          (role),
-    .force_zero_o    (force_zero),
-    .phase_o         (phase_o),
-    .busy_o          (busy_o),
-    .irq_o           (irq_o),
-    .status_o        (status_o),
-    .irq_ack_i       (irq_ack_i)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg_i),
+      .trig_i          (trig_sync),
+      .interlock_i     (interlock_sync),
+      .tick_i          (tick),
+      .pre_tick_i      (pre_tick),
+      .upd_load_i      (upd_load),
+      .dac_update_i    (dac_update),
+      .sat_i           (sample_sat),
+      .cfg_o           (cfg_sampled),
+      .fetch_start_o   (fetch_start),
+      .fetch_abort_o   (fetch_abort),
+      .fetch_done_i    (fetch_done),
+      .fetch_result_i  (fetch_result),
+      .shadow_i        (shadow),
+      .load_active_o   (load_active),
+      .pf_start_o      (pf_start),
+      .pf_abort_o      (pf_abort),
+      .pf_primed_i     (pf_primed),
+      .pf_entry_valid_i(pf_entry_valid),
+      .pop_o           (pop),
+      .cap_start_o     (cap_start),
+      .cap_flush_o     (cap_flush),
+      .cap_abort_o     (cap_abort),
+      .cap_overflow_i  (cap_overflow),
+      .cap_wr_err_i    (cap_wr_err),
+      .cap_idle_i      (cap_idle),
+      .rd_err_i        (pf_rd_err),
+      .rd_idle_i       (rd_idle),
+      .wr_idle_i       (wr_idle),
+      .stat_req_o      (stat_req),
+      .stat_addr_o     (stat_addr),
+      .stat_rec_o      (stat_rec),
+      .stat_done_i     (stat_done),
+      .stat_err_i      (stat_err),
+      .role_o          (role),
+      .force_zero_o    (force_zero),
+      .phase_o         (phase_o),
+      .busy_o          (busy_o),
+      .irq_o           (irq_o),
+      .status_o        (status_o),
+      .irq_ack_i       (irq_ack_i)
   );
 
   // ---------------------------------------------------------------------------

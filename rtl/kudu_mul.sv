@@ -2,13 +2,13 @@
 // Stage 1 forms two partial products (A_W x B_W/2); stage 2 adds them, so no
 // stage holds more than half an 18x18 product or one add.
 module kudu_mul #(
-  parameter int unsigned A_W = 18,
-  parameter int unsigned B_W = 18
+    parameter int unsigned A_W = 18,
+    parameter int unsigned B_W = 18
 ) (
-  input  logic                        clk_i,
-  input  logic signed [      A_W-1:0] a_i,
-  input  logic signed [      B_W-1:0] b_i,
-  output logic signed [A_W+B_W-1:0]   p_o
+    input  logic                      clk_i,
+    input  logic signed [    A_W-1:0] a_i,
+    input  logic signed [    B_W-1:0] b_i,
+    output logic signed [A_W+B_W-1:0] p_o
 );
 
   localparam int unsigned LoW = B_W / 2;
@@ -16,7 +16,7 @@ module kudu_mul #(
   localparam int unsigned ProdW = A_W + B_W;
 
   // Datapath flops: unreset; the user qualifies them with its own valid pipeline.
-  logic signed [A_W+LoW:0]   pp_lo_q;  // a times the unsigned low half of b
+  logic signed [  A_W+LoW:0] pp_lo_q;  // a times the unsigned low half of b
   logic signed [A_W+HiW-1:0] pp_hi_q;  // a times the signed high half of b
 
   always_ff @(posedge clk_i) begin

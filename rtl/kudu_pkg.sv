@@ -5,21 +5,21 @@ package kudu_pkg;
   // ---------------------------------------------------------------------------
   // Fixed number formats (see the specification, "Number formats")
   // ---------------------------------------------------------------------------
-  localparam int unsigned LaneW = 32;           // one component of a 64-bit word
-  localparam int unsigned EFmtW = 32;           // omega_half*T, F, detuning start
-  localparam int unsigned EFmtFrac = 34;        // their LSB is 2^-34
-  localparam int unsigned SlopeW = 32;          // detuning slopes
-  localparam int unsigned SlopeFrac = 46;       // slope LSB is 2^-46 per sample
-  localparam int unsigned DetAccW = 48;         // detuning accumulator
-  localparam int unsigned DetAccFrac = 50;      // accumulator LSB is 2^-50
-  localparam int unsigned CalFracLoss = 3;      // C, D: Q3.(DATA_W-3)
-  localparam int unsigned GainFracLoss = 9;     // GAIN: Q9.(DATA_W-9)
-  localparam int unsigned StateIntBits = 2;     // emulator state: Q2.(STATE_W-2)
+  localparam int unsigned LaneW = 32;  // one component of a 64-bit word
+  localparam int unsigned EFmtW = 32;  // omega_half*T, F, detuning start
+  localparam int unsigned EFmtFrac = 34;  // their LSB is 2^-34
+  localparam int unsigned SlopeW = 32;  // detuning slopes
+  localparam int unsigned SlopeFrac = 46;  // slope LSB is 2^-46 per sample
+  localparam int unsigned DetAccW = 48;  // detuning accumulator
+  localparam int unsigned DetAccFrac = 50;  // accumulator LSB is 2^-50
+  localparam int unsigned CalFracLoss = 3;  // C, D: Q3.(DATA_W-3)
+  localparam int unsigned GainFracLoss = 9;  // GAIN: Q9.(DATA_W-9)
+  localparam int unsigned StateIntBits = 2;  // emulator state: Q2.(STATE_W-2)
 
   // ---------------------------------------------------------------------------
   // Memory layouts
   // ---------------------------------------------------------------------------
-  localparam int unsigned WordBytes = 8;        // AXI_DW = 64
+  localparam int unsigned WordBytes = 8;  // AXI_DW = 64
   localparam int unsigned DescWords = 16;
   localparam int unsigned DescBytes = DescWords * WordBytes;  // 128, also its alignment
   localparam int unsigned StatusWords = 2;
@@ -44,11 +44,11 @@ package kudu_pkg;
   localparam int unsigned DwTagLast = 15;
 
   // Flag bits in descriptor word 0 (bit positions within the word)
-  localparam int unsigned DfFbEn = 32;          // feedback: SP and GAIN tables used
-  localparam int unsigned DfFfEn = 33;          // feed-forward: FF table used
-  localparam int unsigned DfCapEn = 34;         // capture u_k and v_k
-  localparam int unsigned DfDetEmu = 35;        // detector input: 0 ADC pins, 1 emulator
-  localparam int unsigned DfEmuExt = 36;        // emulator drive: 0 controller, 1 ext pins
+  localparam int unsigned DfFbEn = 32;  // feedback: SP and GAIN tables used
+  localparam int unsigned DfFfEn = 33;  // feed-forward: FF table used
+  localparam int unsigned DfCapEn = 34;  // capture u_k and v_k
+  localparam int unsigned DfDetEmu = 35;  // detector input: 0 ADC pins, 1 emulator
+  localparam int unsigned DfEmuExt = 36;  // emulator drive: 0 controller, 1 ext pins
 
   // A complex value as it sits in one 64-bit word: real part in bits [31:0].
   // Data-width fields use the low DATA_W bits of each lane.
@@ -59,32 +59,32 @@ package kudu_pkg;
 
   // The descriptor, decoded. The active register set and its shadow hold this.
   typedef struct packed {
-    logic [31:0]            tag;
-    logic                   fb_en;
-    logic                   ff_en;
-    logic                   cap_en;
-    logic                   det_emu;
-    logic                   emu_ext;
-    logic [LenW-1:0]        fill_len;
-    logic [LenW-1:0]        flat_len;
-    logic [LenW-1:0]        decay_len;
-    logic [31:0]            sp_base;
-    logic [31:0]            gain_base;
-    logic [31:0]            ff_base;
-    logic [31:0]            ucap_base;
-    logic [31:0]            vcap_base;
-    logic [31:0]            status_base;
-    lane_cplx_t             c;
-    lane_cplx_t             d;
-    lane_cplx_t             u0;
-    lane_cplx_t             f;
-    logic [EFmtW-1:0]       w_half_t;
-    logic [EFmtW-1:0]       detune_start;
-    logic [SlopeW-1:0]      fill_slope;
-    logic [SlopeW-1:0]      flat_slope;
-    lane_cplx_t             ub;
-    logic [SampleIdxW-1:0]  ub_start;
-    logic [SampleIdxW-1:0]  ub_len;
+    logic [31:0]           tag;
+    logic                  fb_en;
+    logic                  ff_en;
+    logic                  cap_en;
+    logic                  det_emu;
+    logic                  emu_ext;
+    logic [LenW-1:0]       fill_len;
+    logic [LenW-1:0]       flat_len;
+    logic [LenW-1:0]       decay_len;
+    logic [31:0]           sp_base;
+    logic [31:0]           gain_base;
+    logic [31:0]           ff_base;
+    logic [31:0]           ucap_base;
+    logic [31:0]           vcap_base;
+    logic [31:0]           status_base;
+    lane_cplx_t            c;
+    lane_cplx_t            d;
+    lane_cplx_t            u0;
+    lane_cplx_t            f;
+    logic [EFmtW-1:0]      w_half_t;
+    logic [EFmtW-1:0]      detune_start;
+    logic [SlopeW-1:0]     fill_slope;
+    logic [SlopeW-1:0]     flat_slope;
+    lane_cplx_t            ub;
+    logic [SampleIdxW-1:0] ub_start;
+    logic [SampleIdxW-1:0] ub_len;
   } desc_t;
 
   typedef logic [DescWords*64-1:0] desc_raw_t;  // word w at bits [64*w +: 64]
@@ -138,12 +138,12 @@ package kudu_pkg;
 
   // Status record, 16 bytes: word 0 is bits [63:0], word 1 bits [127:64].
   typedef struct packed {
-    logic [15:0] ignored_trigs;   // word 1 [63:48], saturating
-    logic [15:0] sat_count;       // word 1 [47:32], saturating
-    logic [15:0] abort_index;     // word 1 [31:16]
-    logic [15:0] flags;           // word 1 [15:0], bits below
-    logic [31:0] pulse_count;     // word 0 [63:32]
-    logic [31:0] tag;             // word 0 [31:0]
+    logic [15:0] ignored_trigs;  // word 1 [63:48], saturating
+    logic [15:0] sat_count;      // word 1 [47:32], saturating
+    logic [15:0] abort_index;    // word 1 [31:16]
+    logic [15:0] flags;          // word 1 [15:0], bits below
+    logic [31:0] pulse_count;    // word 0 [63:32]
+    logic [31:0] tag;            // word 0 [31:0]
   } status_rec_t;
 
   localparam int unsigned SfDone = 0;
@@ -166,22 +166,22 @@ package kudu_pkg;
   // What status_o holds after each pulse.
   typedef struct packed {
     status_rec_t rec;
-    logic        written;         // the record was written to memory and answered OKAY
-    logic        wr_err;          // the status write was answered with an error
+    logic        written;  // the record was written to memory and answered OKAY
+    logic        wr_err;   // the status write was answered with an error
   } status_t;
 
   // ---------------------------------------------------------------------------
   // Run-time configuration, sampled at each accepted trigger
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic        enable;          // accept triggers
-    logic        irq_en;          // raise irq_o at the end of each pulse
-    logic [31:0] desc_addr;       // descriptor address, 128-byte aligned
-    logic [15:0] start_delay;     // sample ticks from trigger to first sample (0 acts as 1)
-    logic [3:0]  rd_cache;        // ARCACHE
-    logic [2:0]  rd_prot;         // ARPROT
-    logic [3:0]  wr_cache;        // AWCACHE
-    logic [2:0]  wr_prot;         // AWPROT
+    logic        enable;       // accept triggers
+    logic        irq_en;       // raise irq_o at the end of each pulse
+    logic [31:0] desc_addr;    // descriptor address, 128-byte aligned
+    logic [15:0] start_delay;  // sample ticks from trigger to first sample (0 acts as 1)
+    logic [3:0]  rd_cache;     // ARCACHE
+    logic [2:0]  rd_prot;      // ARPROT
+    logic [3:0]  wr_cache;     // AWCACHE
+    logic [2:0]  wr_prot;      // AWPROT
   } cfg_t;
 
   // ---------------------------------------------------------------------------
@@ -224,7 +224,7 @@ package kudu_pkg;
     logic status_ok;  // the status address is aligned and in range
   } fetch_result_t;
 
-  localparam int unsigned DescRefetches = 3;    // re-fetches after the first read
+  localparam int unsigned DescRefetches = 3;  // re-fetches after the first read
 
   // ---------------------------------------------------------------------------
   // Default AXI4 struct types (AXI_AW = 32, AXI_DW = 64, AXI_IW = 4)

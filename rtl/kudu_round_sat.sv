@@ -1,13 +1,13 @@
 // Round half up by SHIFT bits (add half an output LSB, shift right
 // arithmetically), then saturate to OUT_W bits. Combinational.
 module kudu_round_sat #(
-  parameter int unsigned IN_W  = 37,
-  parameter int unsigned SHIFT = 15,
-  parameter int unsigned OUT_W = 18
+    parameter int unsigned IN_W  = 37,
+    parameter int unsigned SHIFT = 15,
+    parameter int unsigned OUT_W = 18
 ) (
-  input  logic signed [ IN_W-1:0] in_i,
-  output logic signed [OUT_W-1:0] out_o,
-  output logic                    sat_o
+    input  logic signed [ IN_W-1:0] in_i,
+    output logic signed [OUT_W-1:0] out_o,
+    output logic                    sat_o
 );
 
   // One extra bit so the rounding add never overflows.
@@ -36,7 +36,7 @@ module kudu_round_sat #(
     localparam logic signed [OUT_W-1:0] MinVal = {1'b1, {(OUT_W - 1) {1'b0}}};
     logic fits;
     // The value fits when every bit above the output's sign equals the sign.
-    assign fits = (shifted[ShW-1:OUT_W-1] == {(ShW - OUT_W + 1) {shifted[ShW-1]}});
+    assign fits  = (shifted[ShW-1:OUT_W-1] == {(ShW - OUT_W + 1) {shifted[ShW-1]}});
     assign out_o = fits ? shifted[OUT_W-1:0] : (shifted[ShW-1] ? MinVal : MaxVal);
     assign sat_o = !fits;
   end else begin : g_extend
