@@ -259,7 +259,7 @@ module kudu_llrf
   kudu_detuning u_detuning (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .sample_i    (if_valid_q),
+      .sample_i    (upd_load),
       .first_i     (role.first),
       .slope_i     (role.slope),
       .start_i     (active.detune_start),
