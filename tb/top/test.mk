@@ -1,0 +1,51 @@
+# Top-level harness: kudu_tb_top (kudu_llrf) against the AXI4 memory model, the
+# host model and the bit-true model. Two builds: the default SAMPLE_DIV = 500
+# and a faster SAMPLE_DIV = 128 for the cases that do not need real time.
+TOP_HARNESS_RTL := $(shell cat rtl/kudu_llrf.f) tb/top/kudu_tb_top.sv
+TOP_HARNESS_CPP := tb/top/harness.cpp tb/top/axi_mem.cpp tb/top/host.cpp tb/top/scoreboard.cpp \
+  tb/model/kudu_model.cpp
+
+TESTS += top_div500 top_div128
+top_div500_TOP := kudu_tb_top
+top_div500_RTL := $(TOP_HARNESS_RTL)
+top_div500_CPP := $(TOP_HARNESS_CPP)
+top_div500_VFLAGS := -GSAMPLE_DIV=500 -GMAX_SAMPLES=4096
+top_div128_TOP := kudu_tb_top
+top_div128_RTL := $(TOP_HARNESS_RTL)
+top_div128_CPP := $(TOP_HARNESS_CPP)
+top_div128_VFLAGS := -GSAMPLE_DIV=128 -GMAX_SAMPLES=4096
+
+RUNS += top_closed_loop
+top_closed_loop_DEPS = $(BIN_top_div128)
+top_closed_loop_CMD = $(BIN_top_div128) $(VRUN_ARGS) +verilator+seed+101 +seed=101 +case=closed_loop
+
+RUNS += top_back_to_back
+top_back_to_back_DEPS = $(BIN_top_div128)
+top_back_to_back_CMD = $(BIN_top_div128) $(VRUN_ARGS) +verilator+seed+102 +seed=102 +case=back_to_back
+
+# The full MAX_SAMPLES pulse runs at the default SAMPLE_DIV, the rest at 128.
+RUNS += top_lengths
+top_lengths_DEPS = $(BIN_top_div128) $(BIN_top_div500)
+top_lengths_CMD = $(BIN_top_div128) $(VRUN_ARGS) +verilator+seed+103 +seed=103 +case=lengths_short \
+  && $(BIN_top_div500) $(VRUN_ARGS) +verilator+seed+104 +seed=104 +case=lengths_full
+
+RUNS += top_rewrites
+top_rewrites_DEPS = $(BIN_top_div128)
+top_rewrites_CMD = $(BIN_top_div128) $(VRUN_ARGS) +verilator+seed+105 +seed=105 +case=rewrites
+
+# Read stalls are measured in microseconds, so at the default SAMPLE_DIV.
+RUNS += top_stall
+top_stall_DEPS = $(BIN_top_div500)
+top_stall_CMD = $(BIN_top_div500) $(VRUN_ARGS) +verilator+seed+106 +seed=106 +case=stall
+
+RUNS += top_errors
+top_errors_DEPS = $(BIN_top_div128)
+top_errors_CMD = $(BIN_top_div128) $(VRUN_ARGS) +verilator+seed+107 +seed=107 +case=errors
+
+RUNS += top_saturation
+top_saturation_DEPS = $(BIN_top_div128)
+top_saturation_CMD = $(BIN_top_div128) $(VRUN_ARGS) +verilator+seed+108 +seed=108 +case=saturation
+
+RUNS += top_reset
+top_reset_DEPS = $(BIN_top_div128)
+top_reset_CMD = $(BIN_top_div128) $(VRUN_ARGS) +verilator+seed+109 +seed=109 +case=reset
