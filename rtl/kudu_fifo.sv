@@ -1,0 +1,100 @@
+// Synchronous FIFO on kudu_storage: head data shown combinationally (show-ahead),
+// push while full and pop while empty are ignored; flush empties it.
+module kudu_fifo #(
+    parameter  int unsigned WIDTH  = 8,
+    parameter  int unsigned DEPTH  = 16,
+    localparam int unsigned CountW = $clog2(DEPTH + 1)
+) (
+    input  logic              clk_i,
+    // The assertions' disable iff samples the reset on the clock; the design
+    // itself uses it only as an asynchronous reset.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic              rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic              flush_i,
+    input  logic              push_i,
+    input  logic [ WIDTH-1:0] data_i,
+    input  logic              pop_i,
+    output logic              full_o,
+    output logic              empty_o,
+    output logic [ WIDTH-1:0] data_o,
+    output logic [CountW-1:0] count_o
+);
+
+  localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam logic [AddrW-1:0] LastAddr = AddrW'(DEPTH - 1);
+  localparam logic [CountW-1:0] FullCount = CountW'(DEPTH);
+
+  logic [ AddrW-1:0] wr_ptr_q;
+  logic [ AddrW-1:0] rd_ptr_q;
+  logic [CountW-1:0] count_q;
+  logic              push_accept;
+  logic              pop_accept;
+
+  // Flags come from the registered count only, so a pop never makes room for a
+  // push in the same cycle: full and empty mean what they show.
+  assign full_o = (count_q == FullCount);
+  assign empty_o = (count_q == '0);
+  assign count_o = count_q;
+  assign push_accept = push_i && !full_o && !flush_i;
+  assign pop_accept = pop_i && !empty_o && !flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+    end else if (flush_i) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+    end else begin
+      if (push_accept) begin
+        wr_ptr_q <= (wr_ptr_q == LastAddr) ? '0 : wr_ptr_q + AddrW'(1);
+      end
+      if (pop_accept) begin
+        rd_ptr_q <= (rd_ptr_q == LastAddr) ? '0 : rd_ptr_q + AddrW'(1);
+      end
+      if (push_accept && !pop_accept) begin
+        count_q <= count_q + CountW'(1);
+      end else if (pop_accept && !push_accept) begin
+        count_q <= count_q - CountW'(1);
+      end
+    end
+  end
+
+  kudu_storage #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_storage (
+      .clk_i  (clk_i),
+      .we_i   (push_accept),
+      .waddr_i(wr_ptr_q),
+      .wdata_i(data_i),
+      .raddr_i(rd_ptr_q),
+      .rdata_o(data_o)
+  );
+
+  if (DEPTH < 1) begin : g_bad_params
+    $fatal(1, "kudu_fifo: DEPTH must be at least 1");
+  end
+
+`ifndef SYNTHESIS
+  a_no_push_when_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(push_i && full_o && !flush_i));
+  a_no_pop_when_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(pop_i && empty_o && !flush_i));
+  // With a depth of 2^k - 1 the count cannot exceed it by construction.
+  if ((2 ** CountW) - 1 > DEPTH) begin : g_count_check
+    a_count_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= FullCount);
+  end
+  // The pointers differ by the count, modulo the depth.
+  a_pointers_match_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (32'(wr_ptr_q) + DEPTH - 32'(rd_ptr_q)) % DEPTH == 32'(count_q) % DEPTH);
+  a_flush_empties :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |=> empty_o);
+`endif
+
+endmodule

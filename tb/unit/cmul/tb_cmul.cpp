@@ -1,0 +1,155 @@
+// Unit test of kudu_cmul: exact complex products (a_r·b_r − a_i·b_i,
+// a_r·b_i + a_i·b_r) at latency 3, the valid pipeline, corners and reset.
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <memory>
+#include <random>
+
+#include "Vkudu_tb_cmul.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kLatency = 3;               // the specification's kudu_cmul latency
+constexpr long kWatchdogCycles = 800000;  // the test needs about 0.4 million
+constexpr int kRandomCycles = 300000;
+
+struct Beat {
+  bool valid = false;
+  uint32_t a_re = 0, a_im = 0, b_re = 0, b_im = 0;
+};
+
+int64_t sign_extend(uint64_t raw, int width) {
+  const uint64_t mask = (1ull << width) - 1;
+  uint64_t value = raw & mask;
+  if (value & (1ull << (width - 1))) value |= ~mask;
+  return static_cast<int64_t>(value);
+}
+
+class Harness {
+ public:
+  explicit Harness(VerilatedContext* ctx) : dut_(new Vkudu_tb_cmul(ctx)) {
+    dut_->clk_i = 0;
+    dut_->rst_ni = 1;
+    dut_->eval();
+  }
+
+  void expect(bool ok, const char* what, const Beat& beat) {
+    ++checks_;
+    if (!ok && ++fails_ <= 10)
+      std::printf("FAIL cycle %ld: %s (a=%lld%+lldi b=%lld%+lldi)\n", cycles_, what,
+                  static_cast<long long>(sign_extend(beat.a_re, 18)),
+                  static_cast<long long>(sign_extend(beat.a_im, 18)),
+                  static_cast<long long>(sign_extend(beat.b_re, 18)),
+                  static_cast<long long>(sign_extend(beat.b_im, 18)));
+  }
+
+  void assert_reset() {
+    dut_->rst_ni = 0;
+    dut_->eval();
+    expect(!dut_->sq_valid_o && !dut_->odd_valid_o, "valid_o low at once in reset", Beat{});
+    history_.clear();
+  }
+  void release_reset() {
+    dut_->rst_ni = 1;
+    dut_->eval();
+  }
+
+  void cycle(const Beat& beat) {
+    if (++cycles_ > kWatchdogCycles) {
+      std::printf("RESULT FAIL unit_cmul: watchdog after %ld cycles\n", cycles_);
+      std::exit(1);
+    }
+    dut_->valid_i = beat.valid;
+    dut_->a_re_i = beat.a_re & 0x3ffff;
+    dut_->a_im_i = beat.a_im & 0x3ffff;
+    dut_->b_re_i = beat.b_re & 0x7ffff;
+    dut_->b_im_i = beat.b_im & 0x7ffff;
+    dut_->eval();
+    dut_->clk_i = 1;
+    dut_->eval();
+    dut_->clk_i = 0;
+    dut_->eval();
+    if (!dut_->rst_ni) {
+      expect(!dut_->sq_valid_o && !dut_->odd_valid_o, "valid_o low in reset", beat);
+      return;
+    }
+    history_.push_back(beat);
+    if (history_.size() > kLatency) history_.pop_front();
+    // After reset the pipeline holds no valid beat until kLatency edges have passed.
+    const Beat want = history_.size() == kLatency ? history_.front() : Beat{};
+    expect(dut_->sq_valid_o == want.valid, "18x18 valid_o is valid_i three edges earlier", want);
+    expect(dut_->odd_valid_o == want.valid, "17x19 valid_o is valid_i three edges earlier", want);
+    if (want.valid) {
+      check_product(want, 18, 18, dut_->sq_re_o, dut_->sq_im_o, "18x18");
+      check_product(want, 17, 19, dut_->odd_re_o, dut_->odd_im_o, "17x19");
+      ++products_;
+    }
+  }
+
+  long checks_ = 0, fails_ = 0, products_ = 0;
+
+ private:
+  void check_product(const Beat& beat, int a_w, int b_w, uint64_t got_re, uint64_t got_im, const char* name) {
+    const int64_t ar = sign_extend(beat.a_re, a_w), ai = sign_extend(beat.a_im, a_w);
+    const int64_t br = sign_extend(beat.b_re, b_w), bi = sign_extend(beat.b_im, b_w);
+    const int64_t want_re = ar * br - ai * bi;
+    const int64_t want_im = ar * bi + ai * br;
+    const int out_w = a_w + b_w + 1;
+    const int64_t re = sign_extend(got_re, out_w), im = sign_extend(got_im, out_w);
+    ++checks_;
+    if ((re != want_re || im != want_im) && ++fails_ <= 10)
+      std::printf("FAIL %s (%lld%+lldi)(%lld%+lldi): expected %lld%+lldi, got %lld%+lldi\n", name,
+                  static_cast<long long>(ar), static_cast<long long>(ai), static_cast<long long>(br),
+                  static_cast<long long>(bi), static_cast<long long>(want_re),
+                  static_cast<long long>(want_im), static_cast<long long>(re), static_cast<long long>(im));
+  }
+
+  std::unique_ptr<Vkudu_tb_cmul> dut_;
+  std::deque<Beat> history_;
+  long cycles_ = 0;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto ctx = std::make_unique<VerilatedContext>();
+  ctx->commandArgs(argc, argv);
+  Harness harness(ctx.get());
+  std::mt19937 rng(0x5eed0005);
+  auto random_beat = [&](int valid_pct) {
+    return Beat{static_cast<int>(rng() % 100) < valid_pct, rng(), rng(), rng(), rng()};
+  };
+
+  harness.assert_reset();
+  for (int iter = 0; iter < 4; ++iter) harness.cycle(random_beat(100));
+  harness.release_reset();
+
+  // Corners: full-scale operands of both signs, -2^17·-2^17 in both products.
+  const uint32_t corners[] = {0x20000, 0x1ffff, 0x20001, 0x3ffff, 0, 1, 0x10000, 0x40000, 0x3ffff};
+  for (uint32_t ar : corners)
+    for (uint32_t ai : corners)
+      for (uint32_t br : corners)
+        for (uint32_t bi : corners) harness.cycle(Beat{true, ar, ai, br, bi});
+
+  // Random operands: back-to-back valid, sparse valid, and resets in operation.
+  int resets = 0;
+  for (int cycle = 0; cycle < kRandomCycles; cycle += 1000) {
+    const int valid_pct = (cycle / 1000) % 3 == 0 ? 100 : 30;
+    for (int iter = 0; iter < 1000; ++iter) harness.cycle(random_beat(valid_pct));
+    if (rng() % 20 == 0) {
+      harness.assert_reset();
+      ++resets;
+      harness.cycle(random_beat(100));
+      harness.release_reset();
+    }
+  }
+  for (int iter = 0; iter < 5; ++iter) harness.cycle(Beat{});
+
+  std::printf("MEASURED cmul_products=%ld\n", harness.products_);
+  const bool pass = harness.fails_ == 0 && harness.products_ > 100000 && resets > 0;
+  std::printf("RESULT %s unit_cmul: %ld checks, %ld products at latency %d, %d resets, %ld failures\n",
+              pass ? "PASS" : "FAIL", harness.checks_, harness.products_, kLatency, resets, harness.fails_);
+  return pass ? 0 : 1;
+}
