@@ -1,0 +1,461 @@
+// Unit test of kudu_ctrl_path against kudu::controller(), driven as the block
+// drives it (tick every 128 cycles, detector output 2 cycles later, table pop at
+// the tick): random and directed coefficients and every saturation point,
+// fb_en/ff_en off, drive_en off, force_zero, role pass-through, reset in operation.
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <memory>
+#include <random>
+#include <vector>
+
+#include "Vkudu_ctrl_path.h"
+#include "kudu_model.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kDataW = 18;
+constexpr int64_t kFs = int64_t{1} << (kDataW - 1);  // full scale, 2^17
+constexpr uint32_t kMask = (1u << kDataW) - 1;
+constexpr int kSampleDiv = 128;          // smallest legal SAMPLE_DIV: the tightest schedule
+constexpr int kDetDelay = 2;             // IF mux register + detector latency
+constexpr int kTargetLatency = 32;       // the specification's L_CTRL bound
+constexpr long kWatchdogCycles = 2000000;  // the test needs about 1.1 million
+
+// sample_role_t packed: active[22] first[21] slope[20:19] drive_en[18] capture[17] beam[16] index[15:0]
+constexpr uint32_t kRoleActive = 1u << 22, kRoleFirst = 1u << 21, kRoleDriveEn = 1u << 18;
+constexpr uint32_t kRoleCapture = 1u << 17, kRoleBeam = 1u << 16, kRoleMask = (1u << 23) - 1;
+uint32_t role_word(bool active, bool first, int slope, bool drive_en, bool capture, bool beam, int index) {
+  return (active ? kRoleActive : 0) | (first ? kRoleFirst : 0) | (static_cast<uint32_t>(slope & 3) << 19) |
+         (drive_en ? kRoleDriveEn : 0) | (capture ? kRoleCapture : 0) | (beam ? kRoleBeam : 0) |
+         (static_cast<uint32_t>(index) & 0xffff);
+}
+
+int64_t sx(uint32_t raw) { return kudu::sign_extend(raw, kDataW); }
+uint32_t bits(int64_t value) { return static_cast<uint32_t>(value) & kMask; }
+
+// What one sample presents to the controller.
+struct SampleStim {
+  bool start_pulse = false;      // the active set changes at this sample's tick
+  kudu::Descriptor active;       // C, D, u0, fb_en, ff_en in effect for this sample
+  bool pop = false;
+  kudu::TableEntry entry;
+  kudu::Cplx iq;
+  uint32_t role = 0;             // role for this sample (from the cycle after its tick)
+  bool random_role = false;      // role_i random every cycle: only the DAC-load cycle may count
+  int abort_offset = -1;         // cycle offset of an abort seen by the sequencer, -1 none
+  int reset_offset = -1;         // cycle offset of rst_ni falling, -1 none
+  int reset_cycles = 0;
+};
+
+struct Pending {
+  long tick_cycle;
+  kudu::CtrlResult result;
+  bool popped;
+};
+
+struct Coverage {
+  long samples = 0, y_sat = 0, e_sat = 0, w_sat = 0, u_sat = 0, sat_counted = 0, sat_masked = 0;
+  long fb_off = 0, ff_off = 0, drive_off = 0, forced = 0, random_role = 0, resets = 0;
+  long gain_over_200 = 0, cal_over_2 = 0;
+};
+
+bool at_rail(int64_t value) { return value == kFs - 1 || value == -kFs; }
+
+class Harness {
+ public:
+  explicit Harness(VerilatedContext* ctx) : dut_(new Vkudu_ctrl_path(ctx)), cfg_() {
+    dut_->clk_i = 0;
+    dut_->rst_ni = 1;
+    dut_->eval();
+  }
+
+  void expect(bool ok, const char* what) {
+    ++checks_;
+    if (!ok && ++fails_ <= 15) std::printf("FAIL cycle %ld: %s\n", cycle_, what);
+  }
+
+  // Reset from power-up: random state, then a clean start.
+  void power_up() {
+    dut_->rst_ni = 0;
+    dut_->eval();
+    for (int iter = 0; iter < 4; ++iter) clock();
+    dut_->rst_ni = 1;
+    dut_->eval();
+    expected_dac_ = {0, 0};
+    next_tick_ = cycle_ + kSampleDiv;
+  }
+
+  void run_sample(const SampleStim& stim) {
+    // Idle up to this sample's tick, then 128 cycles of the sample.
+    while (cycle_ < next_tick_) one_cycle(nullptr, -1);
+    const long tick = cycle_;
+    next_tick_ = tick + kSampleDiv;
+    if (stim.start_pulse) {
+      active_ = stim.active;
+      force_zero_ = false;  // a new pulse starts: the sequencer releases the DAC
+      aborted_ = false;
+    }
+    kudu::TableEntry used;
+    if (stim.pop) used = stim.entry;
+    pending_.push_back({tick, kudu::controller(cfg_, active_, used, stim.iq), stim.pop});
+    account(pending_.back().result, stim);
+    for (int offset = 0; offset < kSampleDiv; ++offset) {
+      if (offset == stim.reset_offset) {
+        do_reset(stim.reset_cycles);
+        return;  // the timer restarts; the next tick is kSampleDiv cycles after release
+      }
+      one_cycle(&stim, offset);
+    }
+  }
+
+  bool latency_known() const { return latency_ >= 0; }
+  int latency() const { return latency_; }
+  long checks_ = 0, fails_ = 0, updates_ = 0;
+  Coverage cov_;
+
+ private:
+  void account(const kudu::CtrlResult& res, const SampleStim& stim) {
+    ++cov_.samples;
+    if (at_rail(res.y.re) || at_rail(res.y.im)) ++cov_.y_sat;
+    if (active_.fb_en && (at_rail(res.e.re) || at_rail(res.e.im))) ++cov_.e_sat;
+    if (at_rail(res.w.re) || at_rail(res.w.im)) ++cov_.w_sat;
+    if (at_rail(res.u.re) || at_rail(res.u.im)) ++cov_.u_sat;
+    if (!active_.fb_en) ++cov_.fb_off;
+    if (!active_.ff_en) ++cov_.ff_off;
+    if (stim.random_role) ++cov_.random_role;
+    if (std::llabs(stim.entry.gain.re) > 200 * 512 || std::llabs(stim.entry.gain.im) > 200 * 512) ++cov_.gain_over_200;
+    if (std::llabs(active_.c.re) > 2 * 32768 || std::llabs(active_.d.im) > 2 * 32768) ++cov_.cal_over_2;
+  }
+
+  void clock() {
+    dut_->contextp()->timeInc(1);
+    dut_->clk_i = 1;
+    dut_->eval();
+    dut_->contextp()->timeInc(1);
+    dut_->clk_i = 0;
+    dut_->eval();
+    ++cycle_;
+    if (cycle_ > kWatchdogCycles) {
+      std::printf("RESULT FAIL unit_ctrl: watchdog after %ld cycles\n", cycle_);
+      std::exit(1);
+    }
+  }
+
+  void do_reset(int hold) {
+    dut_->rst_ni = 0;
+    dut_->tick_i = 0;
+    dut_->det_valid_i = 0;
+    dut_->tab_pop_i = 0;
+    dut_->force_zero_i = 0;
+    dut_->role_i = 0;
+    dut_->eval();
+    expect(dut_->dac_i_o == 0 && dut_->dac_q_o == 0, "DAC zero at once in reset");
+    for (int iter = 0; iter < hold; ++iter) {
+      clock();
+      expect(dut_->dac_i_o == 0 && dut_->dac_q_o == 0 && !dut_->dac_update_o && !dut_->pre_update_o,
+             "DAC zero and no update in reset");
+    }
+    dut_->rst_ni = 1;
+    dut_->eval();
+    pending_.clear();  // the sample in flight is dropped
+    expected_dac_ = {0, 0};
+    force_zero_ = false;
+    aborted_ = false;
+    role_now_ = 0;
+    pre_update_seen_ = false;
+    ++cov_.resets;
+    next_tick_ = cycle_ + kSampleDiv;
+  }
+
+  // One clock cycle: drive inputs, check outputs of this cycle, clock.
+  void one_cycle(const SampleStim* stim, int offset) {
+    std::uniform_int_distribution<uint32_t> any(0, kMask);
+    dut_->tick_i = offset == 0;
+    dut_->tab_pop_i = offset == 0 && stim->pop;
+    // Table and detector buses carry junk except in their strobe cycle.
+    const bool pop_now = offset == 0 && stim->pop;
+    dut_->tab_sp_re_i = pop_now ? bits(stim->entry.sp.re) : any(rng_);
+    dut_->tab_sp_im_i = pop_now ? bits(stim->entry.sp.im) : any(rng_);
+    dut_->tab_gain_re_i = pop_now ? bits(stim->entry.gain.re) : any(rng_);
+    dut_->tab_gain_im_i = pop_now ? bits(stim->entry.gain.im) : any(rng_);
+    dut_->tab_ff_re_i = pop_now ? bits(stim->entry.ff.re) : any(rng_);
+    dut_->tab_ff_im_i = pop_now ? bits(stim->entry.ff.im) : any(rng_);
+    const bool det_now = offset == kDetDelay;
+    dut_->det_valid_i = det_now;
+    dut_->det_i_i = det_now ? bits(stim->iq.re) : any(rng_);
+    dut_->det_q_i = det_now ? bits(stim->iq.im) : any(rng_);
+    dut_->fb_en_i = active_.fb_en;
+    dut_->ff_en_i = active_.ff_en;
+    dut_->c_re_i = bits(active_.c.re);
+    dut_->c_im_i = bits(active_.c.im);
+    dut_->d_re_i = bits(active_.d.re);
+    dut_->d_im_i = bits(active_.d.im);
+    dut_->u0_re_i = bits(active_.u0.re);
+    dut_->u0_im_i = bits(active_.u0.im);
+    // Sample role: registered by the sequencer at the tick edge; an abort clears it
+    // the cycle after, and force_zero follows one cycle later, held to the next pulse.
+    if (stim && offset == 1) role_now_ = stim->role;
+    if (stim && stim->abort_offset >= 0 && offset == stim->abort_offset + 1) {
+      aborted_ = true;
+      ++cov_.forced;
+    }
+    if (stim && stim->abort_offset >= 0 && offset == stim->abort_offset + 2) force_zero_ = true;
+    uint32_t role = aborted_ ? 0 : role_now_;
+    if (stim && stim->random_role && !aborted_) role = rng_() & kRoleMask;
+    dut_->role_i = role;
+    dut_->force_zero_i = force_zero_;
+    dut_->eval();
+
+    // --- outputs of this cycle ---
+    const bool update = dut_->dac_update_o;
+    if (update) {
+      ++updates_;
+      if (pending_.empty()) {
+        expect(false, "dac_update_o without a sample in flight");
+      } else {
+        const Pending sample = pending_.front();
+        pending_.pop_front();
+        const long latency = cycle_ - sample.tick_cycle;
+        if (latency_ < 0) latency_ = static_cast<int>(latency);
+        expect(latency == latency_, "tick to dac_update_o latency is the same every sample");
+        expect(pre_update_seen_ && pre_cycle_ == cycle_ - 1, "pre_update_o the cycle before dac_update_o");
+        const bool drive_en = (load_role_ & kRoleDriveEn) != 0;
+        expect((dut_->upd_role_o & kRoleMask) == load_role_, "upd_role_o is role_i of the DAC-load cycle");
+        const kudu::Cplx y{sx(dut_->y_i_o), sx(dut_->y_q_o)};
+        expect(y == sample.result.y, "y equals kudu::controller() y");
+        expect((dut_->sat_o != 0) == (sample.result.sat && drive_en), "sat_o is saturated and drive_en");
+        if (sample.result.sat && drive_en) ++cov_.sat_counted;
+        if (sample.result.sat && !drive_en) ++cov_.sat_masked;
+        if (!drive_en) ++cov_.drive_off;
+        if (!load_force_zero_) expected_dac_ = drive_en ? sample.result.u : kudu::Cplx{};
+        if (y != sample.result.y || (dut_->sat_o != 0) != (sample.result.sat && drive_en)) report(sample);
+        last_sample_ = sample;
+      }
+    } else if (!pending_.empty() && cycle_ - pending_.front().tick_cycle > kSampleDiv) {
+      expect(false, "no dac_update_o within a sample period");
+      pending_.pop_front();
+    }
+    if (last_force_zero_) expected_dac_ = {0, 0};
+    const kudu::Cplx dac{sx(dut_->dac_i_o), sx(dut_->dac_q_o)};
+    if (dac != expected_dac_) {
+      expect(false, "DAC outputs");
+      if (fails_ <= 15)
+        std::printf("     expected DAC %lld%+lldi got %lld%+lldi (update %d, force_zero last cycle %d)\n",
+                    static_cast<long long>(expected_dac_.re), static_cast<long long>(expected_dac_.im),
+                    static_cast<long long>(dac.re), static_cast<long long>(dac.im), update, last_force_zero_);
+      if (update) report(last_sample_);
+    } else {
+      ++checks_;
+    }
+    pre_update_seen_ = dut_->pre_update_o;
+    if (pre_update_seen_) {
+      pre_cycle_ = cycle_;
+      load_role_ = role;
+      load_force_zero_ = force_zero_;
+    }
+    last_force_zero_ = force_zero_;
+    clock();
+  }
+
+  void report(const Pending& sample) {
+    if (reports_++ >= 5) return;
+    const kudu::CtrlResult& r = sample.result;
+    std::printf("     model: C=%lld%+lldi D=%lld%+lldi u0=%lld%+lldi fb=%d ff=%d -> y=%lld%+lldi e=%lld%+lldi w=%lld%+lldi u=%lld%+lldi sat=%d\n",
+                (long long)active_.c.re, (long long)active_.c.im, (long long)active_.d.re, (long long)active_.d.im,
+                (long long)active_.u0.re, (long long)active_.u0.im, active_.fb_en, active_.ff_en, (long long)r.y.re,
+                (long long)r.y.im, (long long)r.e.re, (long long)r.e.im, (long long)r.w.re, (long long)r.w.im,
+                (long long)r.u.re, (long long)r.u.im, r.sat);
+    std::printf("     got:   y=%lld%+lldi dac=%lld%+lldi sat_o=%d\n", (long long)sx(dut_->y_i_o),
+                (long long)sx(dut_->y_q_o), (long long)sx(dut_->dac_i_o), (long long)sx(dut_->dac_q_o), dut_->sat_o);
+  }
+
+  std::unique_ptr<Vkudu_ctrl_path> dut_;
+  kudu::Config cfg_;
+  kudu::Descriptor active_;
+  std::deque<Pending> pending_;
+  Pending last_sample_{};
+  std::mt19937 rng_{0x5eed0088};
+  long cycle_ = 0, next_tick_ = 0, pre_cycle_ = -10;
+  int latency_ = -1, reports_ = 0;
+  uint32_t role_now_ = 0, load_role_ = 0;
+  bool force_zero_ = false, aborted_ = false, pre_update_seen_ = false, load_force_zero_ = false;
+  bool last_force_zero_ = false;
+  kudu::Cplx expected_dac_;
+};
+
+// ---------------------------------------------------------------------------
+// Stimulus
+// ---------------------------------------------------------------------------
+class Stimulus {
+ public:
+  explicit Stimulus(uint32_t seed) : rng_(seed) {}
+
+  int64_t uniform(int64_t lo, int64_t hi) { return std::uniform_int_distribution<int64_t>(lo, hi)(rng_); }
+  int64_t data() { return uniform(-kFs, kFs - 1); }
+  kudu::Cplx cplx(int64_t lo, int64_t hi) { return {uniform(lo, hi), uniform(lo, hi)}; }
+  bool chance(int percent) { return uniform(0, 99) < percent; }
+
+  // Coefficients of one pulse: C and D to magnitude 2 and beyond, u0 small or full scale.
+  kudu::Descriptor coefficients() {
+    kudu::Descriptor d;
+    const int kind = static_cast<int>(uniform(0, 3));
+    const int64_t cal = kind == 0 ? kFs - 1 : (int64_t{2} << 15);  // Q3.15: 2.0 is 2^16
+    d.c = cplx(-cal, cal);
+    d.d = cplx(-cal, cal);
+    if (kind == 1) d.c = {uniform(16384, 65536), uniform(-8192, 8192)};  // near-unit calibration
+    d.u0 = chance(70) ? cplx(-4096, 4096) : cplx(-kFs, kFs - 1);
+    d.fb_en = chance(80);
+    d.ff_en = chance(75);
+    return d;
+  }
+
+  // One table sample: GAIN up to ±250 (Q9.9: 250 is 128000) or the full range;
+  // the set-point near the calibrated field so the loop error spans small to large.
+  kudu::TableEntry entry(const kudu::Descriptor& active, const kudu::Cplx& iq) {
+    kudu::TableEntry e;
+    const int gain_kind = static_cast<int>(uniform(0, 3));
+    if (gain_kind == 0) e.gain = cplx(-128000, 128000);
+    if (gain_kind == 1) e.gain = cplx(-kFs, kFs - 1);
+    if (gain_kind == 2) e.gain = cplx(-4096, 4096);
+    if (gain_kind == 3) e.gain = {chance(50) ? 128000 : -128000, 0};
+    const kudu::Cplx y = kudu::controller(kudu::Config{}, active, kudu::TableEntry{}, iq).y;
+    const int64_t spread = chance(50) ? 600 : (chance(50) ? 8000 : 2 * kFs);
+    e.sp = {y.re + uniform(-spread, spread), y.im + uniform(-spread, spread)};
+    e.sp = {kudu::saturate(e.sp.re, kDataW), kudu::saturate(e.sp.im, kDataW)};
+    e.ff = chance(60) ? cplx(-kFs / 2, kFs / 2) : cplx(-kFs, kFs - 1);
+    return e;
+  }
+
+  std::mt19937_64 rng_;
+};
+
+// Directed samples hitting each saturation point of section 6.3 in both directions.
+std::vector<std::pair<kudu::Descriptor, std::pair<kudu::TableEntry, kudu::Cplx>>> corner_cases() {
+  std::vector<std::pair<kudu::Descriptor, std::pair<kudu::TableEntry, kudu::Cplx>>> cases;
+  const int64_t max = kFs - 1, min = -kFs;
+  auto add = [&](kudu::Cplx c, kudu::Cplx d, kudu::Cplx u0, bool fb, bool ff, kudu::Cplx sp, kudu::Cplx gain,
+                 kudu::Cplx ffv, kudu::Cplx iq) {
+    kudu::Descriptor desc;
+    desc.c = c, desc.d = d, desc.u0 = u0, desc.fb_en = fb, desc.ff_en = ff;
+    cases.push_back({desc, {kudu::TableEntry{sp, gain, ffv}, iq}});
+  };
+  const kudu::Cplx unit{32768, 0}, zero{0, 0};
+  // y: C·x beyond full scale, both signs, both components; includes -2^17 · -2^17.
+  add({max, 0}, unit, zero, false, false, zero, zero, zero, {max, max});
+  add({min, 0}, unit, zero, false, false, zero, zero, zero, {min, min});
+  add({min, 0}, unit, zero, false, false, zero, zero, zero, {max, min});
+  add({0, max}, unit, zero, false, false, zero, zero, zero, {max, max});
+  add({min, min}, unit, zero, false, false, zero, zero, zero, {min, min});
+  // e: SP - y beyond full scale.
+  add(unit, unit, zero, true, false, {min, max}, {512, 0}, zero, {max / 4 * 4, min});
+  add(unit, unit, zero, true, false, {max, min}, {512, 0}, zero, {min, max});
+  // w: GAIN ±250 with a large error, and g + FF beyond full scale.
+  add(unit, unit, zero, true, false, {max / 2, 0}, {128000, 0}, zero, {0, 0});
+  add(unit, unit, zero, true, false, {max / 2, 0}, {-128000, 0}, zero, {0, 0});
+  add(unit, unit, zero, true, false, {0, max / 2}, {0, 128000}, zero, {0, 0});
+  add(unit, unit, zero, true, false, {min, min}, {max, max}, zero, {max, max});
+  add(unit, unit, zero, true, true, {1000, -1000}, {512, 0}, {max, min}, {0, 0});
+  add(unit, unit, zero, false, true, zero, zero, {max, min}, {0, 0});
+  // u': D·w + u0 beyond full scale.
+  add(unit, {max, 0}, zero, false, true, zero, zero, {max, min}, {0, 0});
+  add(unit, {min, min}, zero, false, true, zero, zero, {min, min}, {0, 0});
+  add(unit, unit, {max, min}, false, true, zero, zero, {max / 2, min / 2}, {0, 0});
+  add(unit, unit, {min, max}, false, true, zero, zero, {min, max}, {0, 0});
+  // Error just above 1/250 of full scale at GAIN 250: w at full scale, drive at the rail.
+  add(unit, unit, zero, true, false, {600, 0}, {128000, 0}, zero, {0, 0});
+  add(unit, unit, zero, true, false, {-600, 0}, {128000, 0}, zero, {0, 0});
+  // Small values: no saturation, exact rounding.
+  add({32767, -3}, {16385, 7}, {3, -3}, true, true, {1001, -999}, {515, -3}, {17, -17}, {1234, -4321});
+  return cases;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto ctx = std::make_unique<VerilatedContext>();
+  ctx->commandArgs(argc, argv);
+  Harness harness(ctx.get());
+  Stimulus stim_gen(0x5eed0008);
+  harness.power_up();
+
+  int index_in_pulse = 0;
+  // Directed corners: each as its own one-sample pulse with drive_en, then repeated with drive_en off.
+  for (int pass = 0; pass < 2; ++pass) {
+    for (const auto& corner : corner_cases()) {
+      SampleStim s;
+      s.start_pulse = true;
+      s.active = corner.first;
+      s.pop = true;
+      s.entry = corner.second.first;
+      s.iq = corner.second.second;
+      s.role = role_word(true, true, 1, pass == 0, true, false, 0);
+      harness.run_sample(s);
+    }
+  }
+
+  // Random pulses: table samples then decay samples, idle samples between pulses;
+  // some with role_i random every cycle, some aborted (force_zero), a few with a reset.
+  const int kPulses = 400;
+  for (int pulse = 0; pulse < kPulses; ++pulse) {
+    const kudu::Descriptor active = stim_gen.coefficients();
+    const int n_tab = static_cast<int>(stim_gen.uniform(1, 16));
+    const int n_decay = static_cast<int>(stim_gen.uniform(0, 4));
+    const bool random_role = stim_gen.chance(15);
+    const int abort_at = stim_gen.chance(12) ? static_cast<int>(stim_gen.uniform(0, n_tab + n_decay - 1)) : -1;
+    const int reset_at = pulse % 50 == 25 ? static_cast<int>(stim_gen.uniform(0, n_tab + n_decay - 1)) : -1;
+    for (index_in_pulse = 0; index_in_pulse < n_tab + n_decay; ++index_in_pulse) {
+      SampleStim s;
+      s.start_pulse = index_in_pulse == 0;
+      s.active = active;
+      s.iq = stim_gen.chance(10) ? kudu::Cplx{stim_gen.chance(50) ? -kFs : kFs - 1, stim_gen.data()}
+                                 : kudu::Cplx{stim_gen.data(), stim_gen.data()};
+      const bool table = index_in_pulse < n_tab;
+      const bool aborted_before = abort_at >= 0 && index_in_pulse > abort_at;
+      s.pop = table && !aborted_before;
+      if (s.pop) s.entry = stim_gen.entry(active, s.iq);
+      const bool drive = table && !aborted_before && stim_gen.chance(92);
+      s.role = aborted_before ? 0
+                              : role_word(true, index_in_pulse == 0, table ? 1 + (index_in_pulse > n_tab / 2) : 0, drive,
+                                          stim_gen.chance(50), stim_gen.chance(30), index_in_pulse);
+      // Random per-cycle roles only where a table entry was popped, so every
+      // drive_en the controller may take has its entry.
+      s.random_role = random_role && s.pop;
+      if (index_in_pulse == abort_at) s.abort_offset = static_cast<int>(stim_gen.uniform(0, 60));
+      if (index_in_pulse == reset_at) {
+        s.reset_offset = static_cast<int>(stim_gen.uniform(1, 60));
+        s.reset_cycles = static_cast<int>(stim_gen.uniform(1, 5));
+      }
+      harness.run_sample(s);
+      if (s.reset_offset >= 0) break;
+    }
+    // Idle samples between pulses: no pop, role zero.
+    const int idle = static_cast<int>(stim_gen.uniform(0, 2));
+    for (int iter = 0; iter < idle; ++iter) {
+      SampleStim s;
+      s.active = active;
+      s.iq = {stim_gen.data(), stim_gen.data()};
+      harness.run_sample(s);
+    }
+  }
+  SampleStim last;
+  harness.run_sample(last);
+
+  const Coverage& cov = harness.cov_;
+  const int latency = harness.latency();
+  std::printf("MEASURED strobe_to_dac_cycles=%d (target <= %d)\n", latency, kTargetLatency);
+  std::printf("MEASURED ctrl_samples=%ld y_sat=%ld e_sat=%ld w_sat=%ld u_sat=%ld sat_counted=%ld sat_masked=%ld "
+              "fb_off=%ld ff_off=%ld drive_off=%ld aborts=%ld random_role=%ld resets=%ld gain_over_200=%ld\n",
+              cov.samples, cov.y_sat, cov.e_sat, cov.w_sat, cov.u_sat, cov.sat_counted, cov.sat_masked, cov.fb_off,
+              cov.ff_off, cov.drive_off, cov.forced, cov.random_role, cov.resets, cov.gain_over_200);
+  const bool covered = cov.y_sat > 5 && cov.e_sat > 5 && cov.w_sat > 50 && cov.u_sat > 50 && cov.sat_counted > 50 &&
+                       cov.sat_masked > 5 && cov.fb_off > 50 && cov.ff_off > 50 && cov.forced > 10 &&
+                       cov.random_role > 50 && cov.resets >= 5 && harness.updates_ > 3000;
+  const bool latency_ok = harness.latency_known() && latency <= kTargetLatency;
+  const bool pass = harness.fails_ == 0 && covered && latency_ok;
+  std::printf("RESULT %s unit_ctrl: %ld checks, %ld DAC updates, latency %d cycles, %ld failures%s%s\n",
+              pass ? "PASS" : "FAIL", harness.checks_, harness.updates_, latency, harness.fails_,
+              covered ? "" : ", coverage goals missed", latency_ok ? "" : ", latency above target");
+  return pass ? 0 : 1;
+}
