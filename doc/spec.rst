@@ -370,6 +370,29 @@ product of an 18×18 multiply or one add of at most 38 bits followed by a
 saturation select. The latency from ``adc_strobe_o`` to ``dac_update_o`` is a
 constant ``L_CTRL`` of at most 32 cycles, the same every sample.
 
+Schedule (cycle 0 = tick; ``L_CTRL`` = 18, measured as
+``strobe_to_dac_cycles`` by ``unit_ctrl`` and every top-level run):
+
+=======  ================================================================
+cycle    stage
+=======  ================================================================
+0        table entry registered (zero when nothing is popped)
+2        detector output; operands C, x registered
+3–5      C·x in the shared multiplier
+6        y = sat(round(C·x)): one 38-bit rounding add and a clip
+7        e = sat(SP − y) (or 0); operands GAIN, e registered
+8–10     GAIN·e
+11       g = round(GAIN·e)
+12       w = sat(g + FF); operands D, w registered
+13–15    D·w
+16       z = round(D·w)
+17       DAC-load cycle (``pre_update``): u' = sat(z + u0), role taken
+18       ``dac_update_o``
+=======  ================================================================
+
+Each use of the multiplier has its own operand register, so no operand select
+sits in front of a partial product.
+
 ``drive_en`` is the sample role of 8.3, taken in the DAC-load cycle. When the
 sequencer forces drive off (abort), the DAC outputs go to zero at once, not at
 the next update, and stay zero until the next pulse starts.
@@ -393,15 +416,22 @@ er = ur − ubr, ei = ui − ubi (exact, N + 1 bits):
 
   vr ← sat_S(round(Sr, 34)),   vi ← sat_S(round(Si, 34))
 
-Sr and Si are exact integers with LSB 2^-(34+SF), at most 70 bits wide. The
+Sr and Si are exact integers with LSB 2^-(34+SF), at most STATE_W + 35 bits
+wide. The
 output to the IF mux and the monitor is v rounded to DATA_W:
 ``v_out = sat_N(round(v, SF − N + 1))``.
 
 Update schedule: the emulator takes u_k at sample k's DAC update and finishes
-within 64 cycles. It uses one pipelined 18×18 multiplier (``kudu_mul``, two at
-most): each 32-bit operand is split into a signed upper and an unsigned lower
-16-bit part, so each real product is four partial products; the accumulation
-is split so that no stage adds more than 36 bits with a registered carry.
+in 41 cycles (limit 64; measured as ``emu_update_cycles`` by
+``unit_emulator``). It uses one pipelined 18×18 multiplier (``kudu_mul``):
+every operand, the state and e = u − ub included, is sign-extended to 32 bits
+and split into a signed upper and an unsigned lower 16-bit part, so each real
+product is four partial products, 32 issues per update (cycles 1–32). The
+72-bit accumulator runs in two 36-bit halves with a registered carry; it
+starts at v·2^34 + 2^33, so the rounding by 34 is a bit select and only the
+saturation to STATE_W remains. The state updates in cycle 38, the output
+rounds in 39 and ``v_valid_o`` with the new ``v_*_o`` and ``if_o`` comes in
+41. The emulator is busy in cycles 1–40.
 
 Inputs per sample:
 
@@ -556,6 +586,50 @@ Cycle 0 is the tick of sample k; L = L_CTRL.
   sequencer returns to idle in the next cycle and can take a new trigger while
   ``irq_o`` is still high.
 
+Sequencer timing (E is the cycle the synchronized trigger edge is seen):
+
+=============  ===============================  =============================================
+phase          entry                            exit
+=============  ===============================  =============================================
+idle           reset; one cycle after done      trigger with enable: fetch (fetch start at E+1,
+                                                read request at E+2); bad address: drain (skip)
+fetch          from idle                        accepted: wait-start (prefetch and capture
+                                                start next cycle); rejected: drain (skip);
+                                                interlock or late start: drain (abort)
+wait-start     accepted                         tick after the active-set load: the first
+                                                non-empty of fill, flattop, decay; abort: drain
+fill, flattop, at the tick of the kind's first  the last sample's DAC update: drain (normal);
+decay          sample                           abort cause: drain
+drain          as above                         read side, write side and capture idle, and no
+                                                fetch pending, two cycles in a row: status
+status         from drain                       no write: next cycle; else the write's response
+done           irq set on entry; status_o       next cycle: idle
+               updated
+=============  ===============================  =============================================
+
+- An abort cause seen in cycle c clears the role at c+1 and raises
+  ``force_zero`` at c+2; the DAC is zero at c+3. From the ``interlock_i`` pin
+  that is 5 cycles including the synchronizer (measured as
+  ``interlock_to_zero_cycles`` by ``top_errors``).
+- An abort during the fetch lets the burst finish; the fetch then strobes its
+  done once with an empty result and the shadow unchanged, and the drain waits
+  for that strobe.
+- The shadow is loaded at every completed fetch, rejected ones included, so a
+  status record carries the tag actually read (0 for addr_err, and for a late
+  start before any fetch completed).
+- The pre-tick check needs acceptance at least two cycles before the pre-tick;
+  later is a late start.
+- The record is written only when the fetch ended with equal tags, no bus error
+  and ``status_ok``.
+- The record is frozen when the drain ends; triggers in status and done are
+  ignored and not counted.
+- ``force_zero`` is high from reset until the first active-set load.
+- After a normal end the last sample's role holds until the next tick; nothing
+  takes the role outside a DAC-load cycle.
+- A bus error that drains in after a normal end only adds its flag; done stays.
+- An abort after the last sample's DAC-load cycle counts as aborted with
+  abort_index = n_all.
+
 8.2 Errors
 ----------
 
@@ -674,7 +748,9 @@ With n_tab = fill_len + flat_len and n_all = n_tab + decay_len:
 10. Unit interfaces
 ===================
 
-All units take ``clk_i`` and ``rst_ni`` (asynchronous, active low). Strobes are
+All units but the unreset arithmetic and storage wrappers (``kudu_mul``,
+``kudu_storage``, ``kudu_round_sat``) take ``clk_i`` and ``rst_ni``
+(asynchronous, active low). Strobes are
 one cycle wide. Control flops are reset; datapath flops may go unreset where a
 reset valid qualifies them. ``N`` is ``DATA_W``, ``A`` is ``AXI_AW``. Signed
 data ports are ``logic signed``. The lists below are the contract between
