@@ -2,7 +2,7 @@
 SHELL := /bin/bash
 BUILD ?= build
 VERILATOR ?= verilator
-JOBS ?= $(shell nproc)
+VJOBS ?= 2
 
 RTL_FILES := $(shell cat rtl/kudu_llrf.f)
 SV_SOURCES := $(wildcard rtl/*.sv tb/*/*.sv tb/*/*/*.sv)
@@ -11,7 +11,7 @@ SV_SOURCES := $(wildcard rtl/*.sv tb/*/*.sv tb/*/*/*.sv)
 VFLAGS_TEST := --cc --exe --build --assert --no-timing -O2 \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
   -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/tb/model -I$(CURDIR)/tb/top -I$(CURDIR)/tb/unit" \
-  -j $(JOBS)
+  -j $(VJOBS)
 
 # Each test fragment adds to TESTS (Verilator binaries), RUNS (test runs) and
 # sets <bin>_TOP, <bin>_RTL, <bin>_CPP, <bin>_VFLAGS, <run>_CMD, <run>_DEPS.
@@ -20,7 +20,7 @@ TESTS :=
 RUNS :=
 include $(wildcard tb/*/test.mk tb/unit/*/test.mk)
 
-.PHONY: all lint test elab clean $(addprefix run-,$(RUNS))
+.PHONY: all lint test test-build elab clean $(addprefix run-,$(RUNS))
 all: lint test elab
 
 # ---------------------------------------------------------------------------
@@ -61,7 +61,10 @@ $(foreach r,$(RUNS),$(eval $(call test_run,$(r))))
 
 test-build: $(foreach t,$(TESTS),$(BUILD)/v/$(t)/V$($(t)_TOP)) $(sort $(foreach r,$(RUNS),$($(r)_DEPS)))
 
-test: test-build
+# The binaries build a few at a time (each Verilator build compiles in parallel too).
+BUILD_JOBS ?= 4
+test:
+	@$(MAKE) --no-print-directory -j$(BUILD_JOBS) test-build
 	@BUILD=$(BUILD) bash tb/run_tests.sh $(RUNS)
 
 clean:

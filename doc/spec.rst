@@ -874,7 +874,7 @@ Control
     out load_active_o
     out pf_start_o, pf_abort_o; in pf_primed_i, pf_entry_valid_i
     out pop_o                                            in the tick cycle of a fill or flattop sample
-    out cap_start_o, cap_flush_o, cap_abort_o; in cap_overflow_i, cap_wr_err_i, cap_idle_i
+    out cap_start_o, cap_abort_o; in cap_overflow_i, cap_wr_err_i, cap_idle_i
     in  rd_err_i (table read error), rd_idle_i, wr_idle_i
     out stat_req_o, stat_addr_o[32], stat_rec_o (status_rec_t); in stat_done_i, stat_err_i
     out role_o (sample_role_t), force_zero_o

@@ -142,7 +142,6 @@ module kudu_llrf
   logic                  pf_entry_valid;
   logic                  pf_rd_err;
   logic                  cap_start;
-  logic                  cap_flush;
   logic                  cap_abort;
   logic                  cap_overflow;
   logic                  cap_wr_err;
@@ -525,7 +524,6 @@ module kudu_llrf
       .pf_entry_valid_i(pf_entry_valid),
       .pop_o           (pop),
       .cap_start_o     (cap_start),
-      .cap_flush_o     (cap_flush),
       .cap_abort_o     (cap_abort),
       .cap_overflow_i  (cap_overflow),
       .cap_wr_err_i    (cap_wr_err),

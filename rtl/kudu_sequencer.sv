@@ -35,7 +35,6 @@ module kudu_sequencer #(
     input  logic                           pf_entry_valid_i,
     output logic                           pop_o,
     output logic                           cap_start_o,
-    output logic                           cap_flush_o,
     output logic                           cap_abort_o,
     input  logic                           cap_overflow_i,
     input  logic                           cap_wr_err_i,
@@ -109,7 +108,6 @@ module kudu_sequencer #(
   logic                          pf_start_q;
   logic                          pf_abort_q;
   logic                          cap_start_q;
-  logic                          cap_flush_q;
   logic                          cap_abort_q;
   logic                          wait_settled_q;  // prefetch has seen pf_start
   logic         [      LenW-1:0] rem_fill_q;  // samples not yet started, per kind
@@ -304,7 +302,6 @@ module kudu_sequencer #(
       pf_start_q      <= 1'b0;
       pf_abort_q      <= 1'b0;
       cap_start_q     <= 1'b0;
-      cap_flush_q     <= 1'b0;
       cap_abort_q     <= 1'b0;
       wait_settled_q  <= 1'b0;
       flags_q         <= '0;
@@ -408,15 +405,13 @@ module kudu_sequencer #(
               default:  phase_q <= PhDecay;
             endcase
           end else if (normal_end) begin
-            phase_q     <= PhDrain;
-            settle_q    <= SettleW'(DrainSettle);
-            cap_flush_q <= 1'b1;
+            phase_q  <= PhDrain;
+            settle_q <= SettleW'(DrainSettle);
           end
         end
         PhDrain: begin
           if (drain_exit) begin
             phase_q        <= PhStatus;
-            cap_flush_q    <= 1'b0;
             cap_abort_q    <= 1'b0;
             rec_q          <= rec_d;
             stat_req_q     <= stat_ok_q;
@@ -561,7 +556,6 @@ module kudu_sequencer #(
   assign pf_start_o    = pf_start_q;
   assign pf_abort_o    = pf_abort_q;
   assign cap_start_o   = cap_start_q;
-  assign cap_flush_o   = cap_flush_q;
   assign cap_abort_o   = cap_abort_q;
   assign stat_req_o    = stat_req_q;
   assign stat_addr_o   = stat_addr_q;

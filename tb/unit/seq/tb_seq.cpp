@@ -131,7 +131,6 @@ struct Pulse {
   // capture
   long cap_start = -1;
   int cap_starts = 0;
-  bool flush_seen = false;
   // run
   long load_at = -1;
   bool loaded = false;
@@ -530,7 +529,6 @@ void Bench::on_completion() {
   else check(pl.fetch_starts == 0, "fetch started for a pulse skipped at the trigger");
   if (pl.fetch_abort_needed && pl.fetch_starts > 0)
     check(pl.fetch_abort_in_time, "abort during the fetch without fetch_abort_o");
-  if (pl.normal_end) check(pl.flush_seen, "normal end without cap_flush_o before the status");
   if (pl.accepted) check(pl.pf_starts == 1, "prefetch starts %d, expected 1", pl.pf_starts);
   if (pl.flags & (1u << SfSkipped)) ++skipped_pulses_;
   if (pl.normal_end) ++done_pulses_;
@@ -930,9 +928,9 @@ void Bench::check_outputs() {
       check(d->phase_o == PhDrain || d->phase_o == PhStatus || d->phase_o == PhDone,
             "phase %d after the pulse ended, expected drain, status or done", d->phase_o);
     if (pl.loaded && pl.abort_at < 0 && c > pl.t0 && !pl.ended)
-      check(!d->force_zero_o && !d->pf_abort_o && !d->cap_abort_o && !d->cap_flush_o,
-            "force_zero %d pf_abort %d cap_abort %d cap_flush %d in a running pulse",
-            d->force_zero_o, d->pf_abort_o, d->cap_abort_o, d->cap_flush_o);
+      check(!d->force_zero_o && !d->pf_abort_o && !d->cap_abort_o,
+            "force_zero %d pf_abort %d cap_abort %d in a running pulse",
+            d->force_zero_o, d->pf_abort_o, d->cap_abort_o);
     if (pl.abort_at >= 0 && pl.completed_at < 0) {
       if (d->force_zero_o && pl.force_zero_seen < 0) {
         pl.force_zero_seen = c;
@@ -950,7 +948,6 @@ void Bench::check_outputs() {
                 c - pl.abort_at, d->phase_o);
       }
     }
-    if (pl.normal_end && c >= pl.end_at && d->cap_flush_o && pl.stat_req_at < 0) pl.flush_seen = true;
     if (pl.fetch_start >= 0 && pl.completed_at < 0) {
       const Scenario& sc = pl.sc;
       check(d->cfgo_enable_o == sc.enable && d->cfgo_irq_en_o == sc.irq_en &&
