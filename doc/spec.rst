@@ -739,7 +739,10 @@ With n_tab = fill_len + flat_len and n_all = n_tab + decay_len:
   ============  ==========================================================
 
   In steady state both run one-beat bursts; after a stall they catch up with
-  full ones. The prefetch FIFO is then full (16 entries) and the capture FIFO
+  full ones. Capture entries are freed when the v burst's last W beat is
+  accepted. The status write is honoured while ``abort`` is still high.
+- The prefetch and capture take ``start`` only with nothing of the previous
+  pulse in flight; the sequencer starts a pulse only from idle, after a drain. The prefetch FIFO is then full (16 entries) and the capture FIFO
   nearly empty whenever a stall begins, so each rides out a stall of 16 µs
   less the refill latency and the phase of the stall against the tick.
 - ``stat_req`` is a one-cycle strobe; the capture unit writes the record only

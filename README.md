@@ -48,8 +48,52 @@ Python 3 with NumPy and scipy (1.17.1 was used).
 
 ## Status
 
-Work in progress; see the known issues below.
+Every unit of the specification is in RTL and wired into `kudu_llrf`; the
+top-level harness runs the whole block against the AXI4 memory model and the
+bit-true model. `make lint test elab` is what CI runs.
+
+Figures measured by `make test` (each line of the run's log starting
+`MEASURED`), against the targets of the requirements:
+
+| figure | measured | target | run |
+|---|---|---|---|
+| ADC strobe to DAC update | 18 cycles, every sample | at most 32 | `unit_ctrl`, every `top_*` run |
+| emulator against double-precision Eq. (3), NumPy and scipy.signal.lfilter | 0.502 LSB worst, 23 pulses | within 4 LSB of 18 bits | `unit_emulator_dp` (RTL), `model_dp` (model) |
+| pulses with mixed settings over mid-pulse descriptor rewrites | 0 over 238 rewrites, 240 pulses | none over at least 200 | `top_rewrites` |
+| longest read stall ridden out without underrun | 16.0 µs from mid-sample (stepped by 0.5 µs; 16.5 µs underruns); 15.95 µs at the worst of 7 phases against the tick | 16 µs | `top_stall`; `unit_prefetch` |
+| emulator update time | 41 cycles | at most 64 | `unit_emulator` |
+| interlock pin to drive zero | 5 cycles (2 of them the synchronizer) | 4 after the synchronized edge | `top_errors` |
+| decay stall level, 19-bit state / 32-bit state | 366 LSB / none | no stall | `model_selfcheck` |
+
+Test runs: `model_selfcheck`, `model_dp`, `unit_round_sat`, `unit_mul`,
+`unit_cmul`, `unit_sync`, `unit_fifo`, `unit_timer`, `unit_detector`,
+`unit_ctrl`, `unit_detuning`, `unit_emulator`, `unit_emulator_dp`,
+`unit_emulator_decay_exp`, `unit_seq`, `unit_desc_fetch`, `unit_axi_master`,
+`unit_prefetch`, `unit_capture`, and the top-level cases `top_closed_loop`,
+`top_back_to_back`, `top_lengths` (1 sample to a 4,096-sample pulse at
+SAMPLE_DIV = 500), `top_rewrites`, `top_stall`, `top_errors`,
+`top_saturation` (GAIN ±250), `top_reset`. All run with Verilator's
+assertions on and random initial state, on fixed seeds.
 
 ## Known issues
 
-None recorded yet.
+Each line: what, and why. Runs listed in `tests/known_failures.txt` fail
+without failing CI.
+
+- `unit_emulator_decay_exp` fails: the TESLA decay is 20.9 LSB from
+  |v_0|·exp(−ω½kT); Eq. (3)'s pole (1 − ω½T) + iΔωT matches the exponential
+  only to first order (the bit-true model shows the same 20.9 LSB; the RTL
+  follows the exact discrete envelope within 0.66 LSB).
+- Coverage, formal and mutant targets are not built yet; CI runs lint, test
+  and elab only.
+- `make pnr` (the OpenROAD flow to routed layout at both corners) is not a
+  make target yet; no layout figure is claimed.
+- Only DATA_W = 18 is tested; 16 and 17 are accepted by the elaboration checks
+  but never run.
+- An abort in the ~18 cycles between the active-set load and sample 0's
+  DAC-load cycle reports abort_index 0, like an abort before the load; the
+  model cannot tell the two apart, so the harness does not inject aborts there.
+- The read stall ridden out at the worst phase is 15.95 µs, not 16 µs
+  (`unit_prefetch`): 16 entries at one per µs cover 16 µs less the refill
+  latency when the stall starts just after a pop; a 17th entry would be needed.
+- The capture side's write-stall tolerance is not measured at the top level.
