@@ -19,6 +19,8 @@ VRUN_ARGS := +verilator+rand+reset+2
 TESTS :=
 RUNS :=
 include $(wildcard tb/*/test.mk tb/unit/*/test.mk)
+# Sign-off targets (coverage, formal, mutants, pnr) each keep their rules in a fragment.
+include $(wildcard tb/coverage/*.mk flow/formal/*.mk tests/mutants/*.mk flow/pnr/*.mk)
 
 .PHONY: all lint test test-build elab clean $(addprefix run-,$(RUNS))
 all: lint test elab
