@@ -898,6 +898,41 @@ Control
   that rewrites descriptors at random times, and checks every pulse sample for
   sample.
 
+============================  ==============================================================
+run                           what it shows
+============================  ==============================================================
+``model_selfcheck``           the model against hand-computed corners, decay, saturation,
+                              descriptor coding and validation, pulse phasing
+``model_dp``                  the model's emulator against double precision (25 pulses)
+``unit_round_sat``,           exact integer results over parameter sets and corners
+``unit_mul``, ``unit_cmul``
+``unit_sync``,                synchronizer delay; FIFO against a queue; tick period, pre-tick
+``unit_fifo``, ``unit_timer`` and IF phase
+``unit_detector``             the four IF phases against the model
+``unit_ctrl``                 the controller against the model: saturation corners, GAIN ±250,
+                              enables, role taken at the DAC load, force-zero; latency
+``unit_detuning``             the broken line against the model, saturation, held phases
+``unit_emulator``             bit for bit against the model, 31 pulses; update time; decay
+                              envelope |E|^k
+``unit_emulator_dp``          the RTL emulator's output against double precision
+``unit_emulator_decay_exp``   TESLA decay within 1 LSB of exp(−ω½kT) (fails: see 6.4)
+``unit_seq``                  phases, start delay, roles, every error-table row, irq, counts
+``unit_desc_fetch``           decoding, tag tears, re-fetch limit, validation corners, sets
+``unit_axi_master``           attributes, outstanding limits, steering, stability rules
+``unit_prefetch``             burst rules, credit, disabled streams, priming, stall ridden out
+``unit_capture``              addresses, data-before-request, overflow, abort, status write
+``top_closed_loop``           feedback and FF on the emulator, several pulses
+``top_back_to_back``          pulses back to back with different descriptors, ADC source,
+                              external drive
+``top_lengths``               1 sample to 4,096 in total, zero-length phases; the full-length
+                              pulse at SAMPLE_DIV = 500
+``top_rewrites``              240 pulses, descriptor rewritten at random times
+``top_stall``                 read stalls; underrun on the last flattop sample
+``top_errors``                every row of the error table, interlock timing
+``top_saturation``            GAIN ±250 closed loop
+``top_reset``                 reset in the middle of a pulse, from random initial state
+============================  ==============================================================
+
 Measured figures and the targets they meet are printed by ``make test``:
 ADC strobe to DAC update in cycles (target at most 32), the emulator's worst
 error against double precision in LSB (at most 4), pulses with mixed settings
