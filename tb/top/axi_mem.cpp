@@ -40,6 +40,7 @@ void AxiMem::clear_faults() {
   read_xor_.clear();
   r_stall_from_ = r_stall_to_ = 0;
   w_stall_from_ = w_stall_to_ = 0;
+  b_stall_from_ = b_stall_to_ = 0;
   hold_addrs_.clear();
   hold_returned_ = 0;
   hold_until_ = 0;
@@ -133,7 +134,8 @@ const AxiSlaveOut& AxiMem::drive(uint64_t cycle) {
   }
   if (!b_shown_) {
     out_.b_valid = false;
-    if (!b_q_.empty() && cycle >= b_q_.front().due && chance(timing_.b_valid_prob)) {
+    const bool b_stalled = cycle >= b_stall_from_ && cycle < b_stall_to_;
+    if (!b_q_.empty() && cycle >= b_q_.front().due && !b_stalled && chance(timing_.b_valid_prob)) {
       out_.b_valid = true;
       out_.b_id = 0;
       out_.b_resp = b_q_.front().resp;

@@ -973,7 +973,8 @@ void case_rewrites(Bench& bench) {
 
 void case_stall(Bench& bench) {
   // R channel held for S microseconds from the middle of flattop sample 20;
-  // the FIFO must ride out 16 us (specification section 9).
+  // the FIFO must ride out 16 us (specification section 9). Then the same
+  // sweep on the write side, against the capture FIFO.
   const uint32_t fill = 8, flat = 64, decay = 4;
   Buffers buffers = bench.alloc_buffers(fill + flat + decay, true);
   Tables tables = bench.put_tables(bench.random_tables(fill + flat, 2.0), true);
@@ -1030,6 +1031,68 @@ void case_stall(Bench& bench) {
                            until);
   });
   bench.mem.clear_faults();
+
+  // Write side, capture on: AW and W ready held low (then, separately, B held
+  // back) for S microseconds from the middle of flattop sample 20. Section 9:
+  // the capture FIFO is nearly empty when a stall begins and rides out 16 us
+  // less the refill latency and the stall's phase against the tick, so 15 us is
+  // the pass bar for both. A B stall lets up to 4 bursts (two samples) leave
+  // the FIFO before the master runs out of write credit, so it rides out more.
+  const double write_stalls_us[] = {4, 8, 12, 14, 15, 15.5, 16, 16.5, 17, 18, 20, 22, 24};
+  const size_t write_stall_count = sizeof write_stalls_us / sizeof write_stalls_us[0];
+  auto write_sweep = [&](bool b_channel, bool& longest_overflowed) {
+    double survived = 0;
+    bool all_ok = true;
+    longest_overflowed = false;
+    for (size_t step = 0; step < write_stall_count; ++step) {
+      const double stall_us = write_stalls_us[step];
+      bench.prepare(buffers);
+      PulseExpect write_expect =
+          expect_flags({flag::kFlagDone, flag::kFlagAborted | flag::kFlagCapOverflow});
+      // 16 free entries at the stall start: no overflow before 15 more pushes.
+      write_expect.abort_lo = stall_sample + 15;
+      write_expect.abort_hi = stall_sample + static_cast<int>(std::ceil(stall_us)) + 4;
+      Pulse& pulse = bench.run_pulse(static_cast<uint32_t>(addr), write_expect, [&](Pulse& started) {
+        const uint64_t from = started.first_tick_cycle + stall_sample * bench.div + bench.div / 2;
+        const uint64_t cycles = static_cast<uint64_t>(stall_us * kCyclesPerUs);
+        if (b_channel) {
+          bench.mem.stall_b(from, cycles);
+        } else {
+          bench.mem.stall_w(from, cycles);
+        }
+      });
+      const bool overflow = (pulse.status.rec.flags & flag::kFlagCapOverflow) != 0;
+      std::printf("INFO %s stall %.1f us: %s\n", b_channel ? "B" : "AW/W", stall_us,
+                  overflow ? ("capture overflow, abort at sample " +
+                              std::to_string(pulse.status.rec.abort_index)).c_str()
+                           : "ridden out");
+      if (!overflow && all_ok) survived = stall_us;
+      if (overflow) all_ok = false;
+      if (step + 1 == write_stall_count) longest_overflowed = overflow;
+    }
+    bench.mem.clear_faults();
+    return survived;
+  };
+  bool aw_w_bit = false, b_bit = false;
+  const double longest_write = write_sweep(false, aw_w_bit);
+  const double longest_b = write_sweep(true, b_bit);
+  std::printf(
+      "MEASURED longest_write_stall_us=%.1f (target 16): AWREADY and WREADY held low for S us "
+      "from mid-sample %u, S stepped 4..24, longest S with no cap_overflow (pass bar 15)\n",
+      longest_write, stall_sample);
+  std::printf("MEASURED longest_bresp_stall_us=%.1f (target 16): B held back for S us from "
+              "mid-sample %u, longest S with no cap_overflow (pass bar 15)\n",
+              longest_b, stall_sample);
+  if (longest_write < 15) {
+    bench.sb.error(bench.cycle, "write stall of 15 us (16 us less refill and phase) not ridden out");
+  }
+  if (longest_b < 15) {
+    bench.sb.error(bench.cycle, "B stall of 15 us (16 us less refill and phase) not ridden out");
+  }
+  if (!aw_w_bit || !b_bit) {
+    bench.sb.error(bench.cycle, "a 24 us write-side stall caused no capture overflow: the stall "
+                                "did not bite");
+  }
 }
 
 void case_errors(Bench& bench) {
@@ -1175,6 +1238,80 @@ void case_errors(Bench& bench) {
                 pulse.status.written ? "written" : "not written (not accepted in time)");
     bench.mem.timing() = saved;
     bench.cfg.start_delay = 3;
+  }
+  clean();
+  // Late start, accepted but not primed: the descriptor comes back at normal
+  // speed and is accepted long before the pre-tick, but the first table beats
+  // are held until after the first tick, so the prefetch FIFO cannot be primed.
+  // Section 8.2: aborted with late_start, abort_index 0, and the record is
+  // written because the descriptor was accepted.
+  {
+    PulseExpect expect = expect_flags({flag::kFlagAborted | flag::kFlagLateStart});
+    expect.abort_index = 0;
+    expect.written = 1;
+    bench.prepare(buffers);
+    const auto table_bursts = [&]() {
+      return bench.mem.read_bursts_at(tables.sp) + bench.mem.read_bursts_at(tables.gain) +
+             bench.mem.read_bursts_at(tables.ff);
+    };
+    const uint64_t bursts_before = table_bursts();
+    int phase_before_pre_tick = -1;
+    uint64_t bursts_by_pre_tick = 0;
+    bool held_past_tick = false;
+    Pulse& pulse = bench.run_pulse(static_cast<uint32_t>(good_addr), expect, [&](Pulse& started) {
+      // The R channel is in order: holding the first beat of one table holds
+      // every table beat behind it, so not even entry 0 is complete.
+      const uint64_t release = started.first_tick_cycle + bench.div / 2;
+      bench.mem.hold_last_of({tables.sp, tables.gain, tables.ff}, release);
+      // Three cycles before the pre-tick the descriptor must already be accepted
+      // (wait-start) and the prefetch under way: this is the primed branch of the
+      // check, not the not-accepted one.
+      bench.run_until([&] { return bench.cycle + 4 >= started.first_tick_cycle; },
+                      4ull * started.start_delay * bench.div, "cycles before the pre-tick");
+      phase_before_pre_tick = bench.top->phase_o;
+      bursts_by_pre_tick = table_bursts() - bursts_before;
+      bench.run_until([&] { return bench.cycle > started.first_tick_cycle; }, 16, "first tick");
+      held_past_tick = bench.mem.reads_outstanding() > 0;
+    });
+    bench.mem.clear_faults();
+    std::printf("INFO late start, accepted not primed: phase %d before the pre-tick, %llu table "
+                "bursts issued, flags 0x%x abort_index %u written %d\n",
+                phase_before_pre_tick, static_cast<unsigned long long>(bursts_by_pre_tick),
+                pulse.status.rec.flags, pulse.status.rec.abort_index, pulse.status.written);
+    if (phase_before_pre_tick != flag::kPhWaitStart) {
+      bench.sb.error(pulse.end_cycle, "case error: descriptor not accepted before the pre-tick "
+                                      "(phase " + std::to_string(phase_before_pre_tick) + ")",
+                     &pulse);
+    }
+    if (bursts_by_pre_tick == 0 || !held_past_tick) {
+      bench.sb.error(pulse.end_cycle, "case error: no table read in flight at the first tick",
+                     &pulse);
+    }
+    // The record in memory, field by field from the specification (5.4, 8.2).
+    kudu_tb::StatusRec want;
+    want.tag = good.tag;
+    want.pulse_count = pulse.pulse_count;
+    want.flags = flag::kFlagAborted | flag::kFlagLateStart;
+    want.abort_index = 0;
+    want.sat_count = 0;
+    want.ignored_trigs = 0;
+    const kudu_tb::StatusRec in_memory = bench.host.read_status(buffers.status);
+    if (in_memory != want || bench.host.status_is_canary(buffers.status)) {
+      bench.sb.error(pulse.end_cycle,
+                     "late start (accepted): record in memory tag " +
+                         std::to_string(in_memory.tag) + " count " +
+                         std::to_string(in_memory.pulse_count) + " flags " +
+                         std::to_string(in_memory.flags) + " abort " +
+                         std::to_string(in_memory.abort_index) + ", expected tag " +
+                         std::to_string(want.tag) + " count " + std::to_string(want.pulse_count) +
+                         " flags " + std::to_string(want.flags) + " abort 0",
+                     &pulse);
+    }
+    if (pulse.status.rec != want || !pulse.status.written || pulse.status.wr_err) {
+      bench.sb.error(pulse.end_cycle, "late start (accepted): status_o differs from the record "
+                                      "the specification gives, or not marked written",
+                     &pulse);
+    }
   }
   clean();
   // BRESP error on a capture write: abort, drive zero at once.

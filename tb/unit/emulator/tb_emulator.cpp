@@ -1,8 +1,9 @@
 // Unit test of kudu_emulator against kudu::Emulator bit for bit: the TESLA set and
 // random sets over fill, flattop and decay, beam window, state clear at a pulse's
 // first sample, pulses back to back, state saturation, reset in operation; update
-// time; decay envelope. With +trace=<file> it also writes the RTL's output trace
-// for the double-precision check (TESLA and random sets only).
+// time; decay envelopes (TESLA, and a host-programmed exact-exponential decay).
+// With +trace=<file> it also writes the RTL's output trace for the double-precision
+// check (TESLA and random sets only).
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -23,8 +24,9 @@ constexpr int64_t kFs = int64_t{1} << (kDataW - 1);
 constexpr uint32_t kMask = (1u << kDataW) - 1;
 constexpr int kSampleDiv = 128;            // upd_i every 128 cycles
 constexpr int kTargetUpdate = 64;          // the specification's emulator update bound
-constexpr long kWatchdogCycles = 20000000;  // the test needs about 8 million
+constexpr long kWatchdogCycles = 20000000;  // the test needs about 9 million
 constexpr int64_t kTeslaWHalfT = 23423913;  // 2π·217 Hz·1 µs in E format (LSB 2^-34)
+constexpr double kTeslaHalfBw = 2 * M_PI * 217.0 * 1e-6;  // physical omega_half*T, 217 Hz at 1 us
 constexpr double kLsbPerState = 1.0 / (1 << (kStateW - 2 - kDataW + 1));  // output LSB per state LSB
 
 int64_t sx(uint32_t raw) { return kudu::sign_extend(raw, kDataW); }
@@ -40,6 +42,7 @@ struct PulseSpec {
   int reset_at = -1;           // sample index at which rst_ni falls (-1: none)
   bool to_trace = false;       // goes to the double-precision trace
   bool decay_check = false;    // check the decay envelope
+  double exp_rate = 0;         // > 0: check the decay against |v_0|·exp(-exp_rate·k)
 };
 
 struct Stats {
@@ -47,6 +50,10 @@ struct Stats {
   int max_update = 0, min_update = 1 << 30;
   double decay_vs_exp_lsb = 0, decay_vs_geometric_lsb = 0, model_decay_vs_exp_lsb = 0;
   long decay_points = 0;
+  // Decay of the host-rule pulse against the physical exponential.
+  double host_rule_vs_exp_lsb = 0, model_host_rule_vs_exp_lsb = 0;
+  double host_rule_v0_lsb = 0, host_rule_last_lsb = 0;
+  long host_rule_points = 0;
 };
 
 class Harness {
@@ -102,7 +109,7 @@ class Harness {
     }
     // The active set is loaded before the first sample: parameters on the pins from here.
     params_ = d;
-    double decay_v0 = 0, decay_pole = 0;
+    double decay_v0 = 0, decay_pole = 0, exp_v0 = 0;
     for (int k = 0; k < n_all + spec.between; ++k) {
       index_ = k;
       const bool in_pulse = k < n_all;
@@ -131,6 +138,12 @@ class Harness {
         sample(first, drive, beam, detuning_.dw(), 10 + k % 30);
         return;
       }
+      if (spec.exp_rate > 0 && k == n_tab) {
+        // |v_0| at full state precision, before the first decay update.
+        const kudu::Cplx s = model_.state();
+        exp_v0 = std::hypot(static_cast<double>(s.re), static_cast<double>(s.im)) * kLsbPerState;
+        stats_.host_rule_v0_lsb = exp_v0;
+      }
       if (spec.decay_check && k == n_tab) {
         // |v_0| at full state precision, and the pole of the decay (u = 0, detuning held).
         const kudu::Cplx s = model_.state();
@@ -154,6 +167,20 @@ class Harness {
         stats_.model_decay_vs_exp_lsb = std::max(stats_.model_decay_vs_exp_lsb, std::fabs(model_mag - exp_env));
         stats_.decay_vs_geometric_lsb = std::max(stats_.decay_vs_geometric_lsb, std::fabs(mag - geo_env));
         ++stats_.decay_points;
+      }
+      if (spec.exp_rate > 0 && k >= n_tab && k < n_all) {
+        // The expected envelope is the continuous decay of the specification's
+        // physical omega_half*T, not anything derived from the programmed word.
+        const int j = k - n_tab + 1;
+        const double want = exp_v0 * std::exp(-spec.exp_rate * j);
+        const double mag = std::hypot(static_cast<double>(got.re), static_cast<double>(got.im));
+        const kudu::Cplx mo = model_.out();
+        const double model_mag = std::hypot(static_cast<double>(mo.re), static_cast<double>(mo.im));
+        stats_.host_rule_vs_exp_lsb = std::max(stats_.host_rule_vs_exp_lsb, std::fabs(mag - want));
+        stats_.model_host_rule_vs_exp_lsb =
+            std::max(stats_.model_host_rule_vs_exp_lsb, std::fabs(model_mag - want));
+        stats_.host_rule_last_lsb = mag;
+        ++stats_.host_rule_points;
       }
     }
   }
@@ -334,6 +361,32 @@ PulseSpec saturating_set(int number) {
   return p;
 }
 
+// The host programs w_half_t so that Eq. (3)'s pole 1 - w_half_t equals
+// exp(-omega_half*T) of the TESLA cavity (217 Hz, T = 1 us): with zero detuning
+// the recursion then decays as the continuous exponential, not only to first
+// order. F = 2·w_half_t, drive 0.8 FS for ln 2 / (omega_half*T) = 508 samples
+// fills to 0.8 FS, 0.4 FS holds it there, then a decay of 5000 samples takes
+// the field down by a factor of about 900.
+PulseSpec host_rule_decay_set() {
+  PulseSpec p;
+  p.name = "host_rule_decay";
+  p.desc.w_half_t = std::llround(std::ldexp(1.0, 34) * -std::expm1(-kTeslaHalfBw));
+  p.desc.f = {2 * p.desc.w_half_t, 0};
+  p.desc.detune_start = 0;
+  p.desc.fill_slope = 0;
+  p.desc.flat_slope = 0;
+  p.desc.fill_len = 508;
+  p.desc.flat_len = 200;
+  p.desc.decay_len = 5000;
+  p.desc.ub_start = 0;
+  p.desc.ub_len = 0;
+  p.u_fill = {104858, 0};
+  p.u_flat = {52429, 0};
+  p.between = 2;
+  p.exp_rate = kTeslaHalfBw;
+  return p;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -386,6 +439,8 @@ int main(int argc, char** argv) {
     pulses.push_back(tesla_set());
     pulses.back().name = "tesla_after_reset";
     pulses.back().decay_check = false;
+    // Last, so every pulse before it sees the same inputs as without it.
+    pulses.push_back(host_rule_decay_set());
   }
   for (PulseSpec& spec : pulses) {
     if (trace) spec.between = 0;  // back to back, as the trace format has no gap samples
@@ -399,16 +454,28 @@ int main(int argc, char** argv) {
               st.samples, st.pulses, st.firsts, st.beam_samples, st.state_sat, st.out_sat, st.resets, st.min_update);
   std::printf("MEASURED tesla_decay_vs_exp_lsb=%.3f model_decay_vs_exp_lsb=%.3f tesla_decay_vs_geometric_lsb=%.3f points=%ld (target <= 1)\n",
               st.decay_vs_exp_lsb, st.model_decay_vs_exp_lsb, st.decay_vs_geometric_lsb, st.decay_points);
+  if (!trace) {
+    std::printf("MEASURED host_rule_decay_vs_exp_lsb=%.3f (target <= 1) model=%.3f w_half_t=%lld v0=%.1f last=%.1f points=%ld\n",
+                st.host_rule_vs_exp_lsb, st.model_host_rule_vs_exp_lsb,
+                (long long)host_rule_decay_set().desc.w_half_t, st.host_rule_v0_lsb, st.host_rule_last_lsb,
+                st.host_rule_points);
+  }
+  // The host-rule decay must start near 0.8 FS and really decay, or the check
+  // would be vacuous.
+  const bool host_rule_real = st.host_rule_points == 5000 && st.host_rule_v0_lsb > 0.75 * kFs &&
+                              st.host_rule_v0_lsb < 0.85 * kFs && st.host_rule_last_lsb < 0.01 * st.host_rule_v0_lsb;
+  const bool host_rule_ok = trace || (host_rule_real && st.host_rule_vs_exp_lsb <= 1.0);
   const bool covered = st.pulses >= 21 && st.beam_samples > 100 && (trace || (st.state_sat > 10 && st.resets >= 3));
   const bool update_ok = st.max_update > 0 && st.max_update <= kTargetUpdate;
   // The envelope check belongs to the bit-true run; the trace run leaves the
   // comparison with double precision to the dp check.
   const bool exp_ok = !require_exp || st.decay_vs_exp_lsb <= 1.0;
   const bool decay_ok = trace || (st.decay_points > 100 && exp_ok && st.decay_vs_geometric_lsb <= 1.0);
-  const bool pass = harness.fails_ == 0 && covered && update_ok && decay_ok;
-  std::printf("RESULT %s %s: %ld checks, %ld samples in %ld pulses, update %d cycles, %ld failures%s%s%s\n",
+  const bool pass = harness.fails_ == 0 && covered && update_ok && decay_ok && host_rule_ok;
+  std::printf("RESULT %s %s: %ld checks, %ld samples in %ld pulses, update %d cycles, %ld failures%s%s%s%s\n",
               pass ? "PASS" : "FAIL", run_name, harness.checks_, st.samples, st.pulses, st.max_update, harness.fails_,
               covered ? "" : ", coverage goals missed", update_ok ? "" : ", update time above target",
-              decay_ok ? "" : ", decay envelope beyond 1 LSB");
+              decay_ok ? "" : ", decay envelope beyond 1 LSB",
+              host_rule_ok ? "" : ", host-rule decay beyond 1 LSB of exp(-w_half*kT)");
   return pass ? 0 : 1;
 }
