@@ -465,6 +465,10 @@ only: the two differ by at most |v_0|·ω½T/(2e), 25 LSB for a state filled to
 0.77 of full scale and below 1 LSB for |v_0| under about 1,000 LSB. The
 emulator follows (1 − ω½T)^k within 1 LSB at every amplitude and
 exp(−ω½kT) within that first-order gap plus 1 LSB (``model_selfcheck``).
+A host that wants the decay to follow exp(−ω½kT) itself programs
+``w_half_t`` = 1 − exp(−ω½T) (23,407,952 for TESLA instead of 23,423,913);
+without detuning the decay then follows the exponential within 0.5 LSB
+(``host_rule_decay_vs_exp_lsb``, ``unit_emulator``).
 
 6.5 Detuning generator
 ----------------------

@@ -61,6 +61,8 @@ Figures measured by `make test` (each line of the run's log starting
 | emulator against double-precision Eq. (3), NumPy and scipy.signal.lfilter | 0.502 LSB worst, 23 pulses | within 4 LSB of 18 bits | `unit_emulator_dp` (RTL), `model_dp` (model) |
 | pulses with mixed settings over mid-pulse descriptor rewrites | 0 over 238 rewrites, 240 pulses | none over at least 200 | `top_rewrites` |
 | longest read stall ridden out without underrun | 16.0 µs from mid-sample (stepped by 0.5 µs; 16.5 µs underruns); 15.95 µs at the worst of 7 phases against the tick | 16 µs | `top_stall`; `unit_prefetch` |
+| longest write stall ridden out without capture overflow (AW/W held; B held) | 16.5 µs; 18.0 µs | 16 µs | `top_stall` |
+| decay against \|v_0\|·exp(−ω½kT), ω½T programmed as 1 − exp(−ω½T), no detuning | 0.50 LSB | within 1 LSB | `unit_emulator` |
 | emulator update time | 41 cycles | at most 64 | `unit_emulator` |
 | interlock pin to drive zero | 5 cycles (2 of them the synchronizer) | 4 after the synchronized edge | `top_errors` |
 | decay stall level, 19-bit state / 32-bit state | 366 LSB / none | no stall | `model_selfcheck` |
@@ -83,7 +85,8 @@ without failing CI.
 - `unit_emulator_decay_exp` fails: the TESLA decay is 20.9 LSB from
   |v_0|·exp(−ω½kT); Eq. (3)'s pole (1 − ω½T) + iΔωT matches the exponential
   only to first order (the bit-true model shows the same 20.9 LSB; the RTL
-  follows the exact discrete envelope within 0.66 LSB).
+  follows the exact discrete envelope within 0.66 LSB). Programming
+  ω½T as 1 − exp(−ω½T) gives 0.50 LSB without detuning (spec section 6.4).
 - Coverage, formal and mutant targets are not built yet; CI runs lint, test
   and elab only.
 - `make pnr` (the OpenROAD flow to routed layout at both corners) is not a
@@ -96,4 +99,3 @@ without failing CI.
 - The read stall ridden out at the worst phase is 15.95 µs, not 16 µs
   (`unit_prefetch`): 16 entries at one per µs cover 16 µs less the refill
   latency when the stall starts just after a pop; a 17th entry would be needed.
-- The capture side's write-stall tolerance is not measured at the top level.
