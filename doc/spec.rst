@@ -262,8 +262,9 @@ bit  flag             set when
 15   saturated        ``sat_count`` is not zero
 ===  ===============  ====================================================
 
-Flags are sticky within a pulse. After an abort only rd_err and wr_err can
-still be added (by responses that drain). ``abort_index`` is zero unless
+Flags are sticky within a pulse. After an abort only rd_err and wr_err (by
+responses that drain) and trig_ignored with its count can still be added;
+``sat_count`` includes the sample whose DAC load came before the abort. ``abort_index`` is zero unless
 aborted is set. ``status_o`` holds the record of the last pulse together with
 ``written`` (the record was written and answered OKAY) and ``wr_err`` (the
 status write was answered with an error).
@@ -360,8 +361,8 @@ a_r·b_r − a_i·b_i and a_r·b_i + a_i·b_r before its rounding. Saturation
 points, each per component: y, e, w, u'. The sample's saturation flag is the
 OR of all eight; ``sat_count`` counts the fill and flattop samples (drive_en)
 whose flag is set. With GAIN = ±250 and any error above 1/250 of full scale,
-w clips to full scale and the drive stays at full scale with the sign of
-D·w: it never wraps.
+w clips to full scale; the drive is then sat(D·w + u0), clipped at full
+scale where it exceeds it: it never wraps.
 
 The path is a fixed pipeline around one shared complex multiplier
 (``kudu_cmul``: four ``kudu_mul`` and one add stage, latency 3), used three
@@ -743,12 +744,15 @@ With n_tab = fill_len + flat_len and n_all = n_tab + decay_len:
   ============  ==========================================================
 
   In steady state both run one-beat bursts; after a stall they catch up with
-  full ones. Capture entries are freed when the v burst's last W beat is
-  accepted. The status write is honoured while ``abort`` is still high.
+  full ones. The prefetch FIFO is then full (16 entries) and the capture FIFO
+  nearly empty whenever a stall begins. The target is a 16 µs stall on either
+  side. A read stall that starts just after a pop, with that pop's refill
+  still in flight, leaves 15 landed entries: the worst case then falls short
+  of 16 µs by the refill latency (see the README's known issues). Capture
+  entries are freed when the v burst's last W beat is accepted. The status
+  write is honoured while ``abort`` is still high.
 - The prefetch and capture take ``start`` only with nothing of the previous
-  pulse in flight; the sequencer starts a pulse only from idle, after a drain. The prefetch FIFO is then full (16 entries) and the capture FIFO
-  nearly empty whenever a stall begins, so each rides out a stall of 16 µs
-  less the refill latency and the phase of the stall against the tick.
+  pulse in flight; the sequencer starts a pulse only from idle, after a drain.
 - ``stat_req`` is a one-cycle strobe; the capture unit writes the record only
   when its FIFO is empty and no capture burst is outstanding.
 
@@ -890,8 +894,8 @@ Control
 11. Verification
 ================
 
-- The bit-true C++ model (``tb/model``) is written from this specification by
-  someone other than the RTL designers, and decides every expected value.
+- The bit-true C++ model (``tb/model``) is written from this specification
+  alone, never from the RTL, and decides every expected value.
 - Unit tests (``tb/unit``) run each unit under Verilator with assertions on,
   from random initial state, on fixed seeds, against the model.
 - The double-precision check (``tb/dp``) runs Eq. (3) in NumPy and
@@ -940,5 +944,5 @@ run                           what it shows
 Measured figures and the targets they meet are printed by ``make test``:
 ADC strobe to DAC update in cycles (target at most 32), the emulator's worst
 error against double precision in LSB (at most 4), pulses with mixed settings
-over at least 200 mid-pulse rewrites (none), the longest read stall ridden out
-without underrun (16 µs).
+over at least 200 mid-pulse rewrites (none), the longest read and write
+stalls ridden out (target 16 µs each).
