@@ -406,6 +406,17 @@ module kudu_axi_master #(
   end
 
 `ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Test-plan cover points (tb/coverage/test_plan.rst)
+  // ---------------------------------------------------------------------------
+  c_rd_outstanding_4 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) rd_outstanding == CntMax);
+  c_wr_outstanding_4 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) wr_outstanding_q == CntMax);
+  // The descriptor fetch and the prefetch ask for the read channel at once.
+  c_rd_clients_contend :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) desc_req_valid_i && pf_req_valid_i);
+
   logic [LenW-1:0] rd_beat_cnt_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -493,6 +504,113 @@ module kudu_axi_master #(
   // The skid entry is used only while the output register is stalled.
   a_skid_behind_output :
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_skid_valid_q |-> w_valid_q);
+
+  // Formal properties
+  // Concurrent forms of the properties proved in flow/formal. The outstanding
+  // bounds and the AR/AW/W hold rules are a_rd_outstanding, a_wr_outstanding
+  // and a_ar_stable, a_aw_stable, a_w_stable above; these add the clients'
+  // view: bursts taken from a client and not yet finished back to it.
+  logic [CntW:0] rd_open_q;
+  logic [CntW:0] wr_open_q;
+  logic          rd_last_delivered;
+
+  assign rd_last_delivered = (desc_beat_valid_o && desc_beat_last_o) ||
+      (pf_beat_valid_o && pf_beat_last_o);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_open_q <= '0;
+      wr_open_q <= '0;
+    end else begin
+      rd_open_q <= rd_open_q + (CntW + 1)'(rd_accept) - (CntW + 1)'(rd_last_delivered);
+      wr_open_q <= wr_open_q + (CntW + 1)'(wr_accept) - (CntW + 1)'(wr_resp_valid_o);
+    end
+  end
+
+  a_rd_open_max :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_open_q <= (CntW + 1)'(MaxOutstanding));
+  a_wr_open_max :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_open_q <= (CntW + 1)'(MaxOutstanding));
+  a_rd_idle_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_idle_o == (rd_open_q == '0));
+  a_wr_idle_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_idle_o == (wr_open_q == '0));
+`endif
+
+`ifdef FORMAL
+  // Formal properties
+  // One expression each, as the formal flow takes them. Registered shadows
+  // stand in for $past: the last cycle's AXI payloads and stall flags, and
+  // the bursts each side has open, counted at the client ports.
+  logic                           f_ar_wait_q;
+  logic                           f_aw_wait_q;
+  logic                           f_w_wait_q;
+  logic [$bits(axi_req_o.ar)-1:0] f_ar_prev_q;
+  logic [$bits(axi_req_o.aw)-1:0] f_aw_prev_q;
+  logic [ $bits(axi_req_o.w)-1:0] f_w_prev_q;
+  logic [                 CntW:0] f_rd_open_q;
+  logic [                 CntW:0] f_wr_open_q;
+  logic                           f_rd_last_delivered;
+
+  assign f_rd_last_delivered = (desc_beat_valid_o && desc_beat_last_o) ||
+      (pf_beat_valid_o && pf_beat_last_o);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f_ar_wait_q <= 1'b0;
+      f_aw_wait_q <= 1'b0;
+      f_w_wait_q  <= 1'b0;
+      f_ar_prev_q <= '0;
+      f_aw_prev_q <= '0;
+      f_w_prev_q  <= '0;
+      f_rd_open_q <= '0;
+      f_wr_open_q <= '0;
+    end else begin
+      f_ar_wait_q <= axi_req_o.ar_valid && !axi_rsp_i.ar_ready;
+      f_aw_wait_q <= axi_req_o.aw_valid && !axi_rsp_i.aw_ready;
+      f_w_wait_q  <= axi_req_o.w_valid && !axi_rsp_i.w_ready;
+      f_ar_prev_q <= axi_req_o.ar;
+      f_aw_prev_q <= axi_req_o.aw;
+      f_w_prev_q  <= axi_req_o.w;
+      f_rd_open_q <= f_rd_open_q + (CntW + 1)'(rd_accept) - (CntW + 1)'(f_rd_last_delivered);
+      f_wr_open_q <= f_wr_open_q + (CntW + 1)'(wr_accept) - (CntW + 1)'(wr_resp_valid_o);
+    end
+  end
+
+  // At most four bursts per direction, in the master's own counts and as the
+  // clients see them.
+  f_rd_outstanding_max :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_outstanding <= CntMax);
+  f_wr_outstanding_max :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_outstanding_q <= CntMax);
+  f_rd_open_max :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    f_rd_open_q <= (CntW + 1)'(MaxOutstanding));
+  f_wr_open_max :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    f_wr_open_q <= (CntW + 1)'(MaxOutstanding));
+  // A stalled AR, AW or W stays valid with its payload unchanged.
+  f_ar_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !f_ar_wait_q || (axi_req_o.ar_valid && (axi_req_o.ar == f_ar_prev_q)));
+  f_aw_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !f_aw_wait_q || (axi_req_o.aw_valid && (axi_req_o.aw == f_aw_prev_q)));
+  f_w_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !f_w_wait_q || (axi_req_o.w_valid && (axi_req_o.w == f_w_prev_q)));
+  // Idle exactly when no burst is open; the steering queue holds exactly the
+  // open read bursts (the inductive step needs the second).
+  f_rd_idle_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_idle_o == (f_rd_open_q == '0));
+  f_wr_idle_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_idle_o == (f_wr_open_q == '0));
+  f_rd_queue_is_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (CntW + 1)'(rd_outstanding) == f_rd_open_q);
+  f_wr_count_is_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (CntW + 1)'(wr_outstanding_q) == f_wr_open_q);
 `endif
 
 endmodule

@@ -435,6 +435,29 @@ module kudu_capture #(
   end
 
 `ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Test-plan cover points (tb/coverage/test_plan.rst)
+  // ---------------------------------------------------------------------------
+  c_cap_fifo_8_or_more :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) count_q >= SlotW'(8));
+  // More samples wait than the 4 KB page end of the u or v buffer lets go.
+  c_cap_burst_cut_4k :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) start_cap_burst && full_burst < CapBurstBeats && count_q > full_burst);
+  // After an abort: samples not in a started burst dropped, a request withdrawn,
+  // a u burst finished without its v burst.
+  c_cap_discard :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) discard);
+  c_cap_request_withdrawn :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (state_q == WsReqU || state_q == WsReqV) && !req_accept && blocked);
+  c_cap_u_burst_then_abort :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) state_q == WsDataU && w_last_accept && blocked);
+  c_cap_overflow :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) push_overflow);
+  c_cap_wr_err :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cap_resp && wr_resp_err_i);
+  c_cap_status_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) start_status);
+
   function automatic int unsigned burst_end(input logic [PageOffW-1:0] page_offset,
                                             input logic [7:0] len);
     return int'(page_offset) + (int'(len) + 1) * WordBytes;
@@ -490,6 +513,50 @@ module kudu_capture #(
   a_no_burst_after_abort :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     aborted_q && !req_valid_q |=> !req_valid_q || (state_q == WsReqStat));
+
+  // Formal properties
+  // Concurrent forms of the properties proved in flow/formal. The count bound
+  // and the pointer distance are a_count_bounded and a_pointers_match_count
+  // above; a_data_held covers the AW, these cover the whole burst.
+  logic in_capture_burst;
+  assign in_capture_burst = (state_q == WsReqU) || (state_q == WsDataU) ||
+      (state_q == WsReqV) || (state_q == WsDataV);
+  // From its AW to the v burst's last beat, a capture burst's samples stay in
+  // the FIFO, and every W beat loaded reads one of them.
+  a_burst_data_in_fifo :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_capture_burst |-> (burst_beats_q != '0) && (burst_beats_q <= CapBurstBeats) &&
+      (burst_beats_q <= count_q) && (!in_data_state || (beats_loaded_q <= burst_beats_q)));
+  a_beat_from_fifo :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    load_beat && in_capture_burst |-> beats_loaded_q < count_q);
+`endif
+
+`ifdef FORMAL
+  // Formal properties
+  // One expression each, as the formal flow takes them; proved by k-induction.
+  logic f_in_capture_burst;
+  assign f_in_capture_burst = (state_q == WsReqU) || (state_q == WsDataU) ||
+      (state_q == WsReqV) || (state_q == WsDataV);
+
+  f_count_max :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= SlotsAll);
+  f_pointers_match_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (wr_ptr_q - head_ptr_q) == PtrW'(count_q));
+  // No write burst is requested for data not in the FIFO, and none of its
+  // beats reads past the samples held.
+  f_aw_data_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(req_valid_q && ((state_q == WsReqU) || (state_q == WsReqV))) ||
+      (burst_beats_q <= count_q));
+  f_burst_data_in_fifo :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !f_in_capture_burst || ((burst_beats_q != '0) && (burst_beats_q <= CapBurstBeats) &&
+      (burst_beats_q <= count_q) && (!in_data_state || (beats_loaded_q <= burst_beats_q))));
+  f_beat_from_fifo :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(load_beat && f_in_capture_burst) || (beats_loaded_q < count_q));
 `endif
 
 endmodule

@@ -454,6 +454,22 @@ module kudu_ctrl_path #(
   end
 
 `ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Test-plan cover points (tb/coverage/test_plan.rst)
+  // ---------------------------------------------------------------------------
+  // A saturation at each of the controller's saturation points.
+  c_sat_y :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) sched_q[StY] && (y_clip_re || y_clip_im));
+  c_sat_e :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) sched_q[StOpGain] && fb_en_i && (err_clip_re || err_clip_im));
+  c_sat_w :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) sched_q[StOpInCal] && (w_clip_re || w_clip_im));
+  c_sat_u :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) sched_q[StLoad] && (u_clip_re || u_clip_im));
+  // force_zero wins over a DAC load in the same cycle.
+  c_force_zero_at_load :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) force_zero_i && sched_q[StLoad] && role_i.drive_en);
+
   // Latency invariant: every tick gives exactly one DAC update LCtrl cycles later.
   a_latency_fixed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tick_i |-> ##LCtrl dac_update_o);

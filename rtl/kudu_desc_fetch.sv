@@ -288,6 +288,18 @@ module kudu_desc_fetch #(
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Test-plan cover points (tb/coverage/test_plan.rst)
+  // ---------------------------------------------------------------------------
+  // Tags unequal at first, equal on a re-fetch: the descriptor is taken.
+  c_refetch_then_ok :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) state_q == FsTagCheck && !abort_seen && !bus_err_q && tags_equal && refetch_cnt_q != '0);
+  c_refetch_last_then_ok :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) state_q == FsTagCheck && !abort_seen && !bus_err_q && tags_equal && refetch_cnt_q == RefetchMax);
+  // An abort during the fetch: the burst finishes, the result is dropped.
+  c_fetch_abort_dropped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (state_q == FsTagCheck || state_q == FsValidate) && abort_seen);
+
   // The sequencer starts a fetch only when the unit is idle.
   a_start_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == FsIdle);
@@ -335,6 +347,87 @@ module kudu_desc_fetch #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     done_o && !result_o.bus_err && !result_o.torn && !aborted_q && !result_o.status_ok
       |-> result_o.align_err);
+
+  // Formal properties
+  // Concurrent forms of the properties proved in flow/formal. The active and
+  // shadow sets' stability and the torn rule are the assertions above; these
+  // bound the reads of one fetch: the first and at most three re-fetches.
+  localparam int unsigned ReadsMax = DescRefetches + 1;
+  logic [2:0] reads_this_fetch_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads_this_fetch_q <= '0;
+    end else if (start_i && state_q == FsIdle) begin
+      reads_this_fetch_q <= '0;
+    end else if (rd_req_valid_o && rd_req_ready_i && reads_this_fetch_q != '1) begin
+      reads_this_fetch_q <= reads_this_fetch_q + 1'b1;
+    end
+  end
+  a_reads_per_fetch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(reads_this_fetch_q) <= ReadsMax);
+  a_reads_match_refetches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q != FsIdle |->
+      32'(reads_this_fetch_q) == 32'(refetch_cnt_q) + ((state_q == FsRequest) ? 0 : 1));
+  a_torn_after_all_reads :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_o && result_o.torn |-> 32'(reads_this_fetch_q) == ReadsMax);
+`endif
+
+`ifdef FORMAL
+  // Formal properties
+  // One expression each, as the formal flow takes them. Registered shadows
+  // stand in for $past: reads issued since the fetch began, and the last
+  // cycle's active set, shadow set and load strobe.
+  localparam int unsigned FReadsMax = DescRefetches + 1;
+  logic  [2:0] f_reads_q;
+  logic        f_load_d1_q;
+  desc_t       f_active_d1_q;
+  desc_t       f_shadow_d1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f_reads_q     <= '0;
+      f_load_d1_q   <= 1'b0;
+      f_active_d1_q <= '0;
+      f_shadow_d1_q <= '0;
+    end else begin
+      if (start_i && state_q == FsIdle) begin
+        f_reads_q <= '0;
+      end else if (rd_req_valid_o && rd_req_ready_i && f_reads_q != '1) begin
+        f_reads_q <= f_reads_q + 1'b1;
+      end
+      f_load_d1_q   <= load_active_i;
+      f_active_d1_q <= active_q;
+      f_shadow_d1_q <= shadow_q;
+    end
+  end
+
+  // At most three re-fetches: four reads per fetch, and torn only after all four.
+  f_reads_per_fetch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(f_reads_q) <= FReadsMax);
+  f_torn_after_all_reads :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(done_o && result_o.torn) || (32'(f_reads_q) == FReadsMax));
+  // The active set changes only on load_active_i, the shadow only with done_o.
+  f_active_only_at_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    f_load_d1_q || (active_q == f_active_d1_q));
+  f_shadow_only_at_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o || (shadow_q == f_shadow_d1_q));
+  f_done_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !done_o || (state_q == FsIdle));
+  // Invariants for the inductive step, proved with the rest.
+  f_state_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == FsIdle) || (state_q == FsRequest) || (state_q == FsBeats) ||
+    (state_q == FsTagCheck) || (state_q == FsValidate));
+  f_reads_match_refetches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == FsIdle) ||
+      (32'(f_reads_q) == 32'(refetch_cnt_q) + ((state_q == FsRequest) ? 0 : 1)));
+  f_req_in_request_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req_valid_o == (state_q == FsRequest));
 `endif
 
 endmodule

@@ -135,6 +135,25 @@ module kudu_detuning (
   assign dw_o = acc_q[AccW-1:OutShift];
 
 `ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Test-plan cover points (tb/coverage/test_plan.rst)
+  // ---------------------------------------------------------------------------
+  // A step that takes a saturated candidate: the accumulator clips.
+  logic cand_sat_q[NumCand];
+  for (genvar cand = 0; cand < NumCand; cand++) begin : g_cand_sat
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cand_sat_q[cand] <= 1'b0;
+      end else begin
+        cand_sat_q[cand] <= g_cand[cand].overflow;
+      end
+    end
+  end
+  c_det_acc_sat_fill :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) op == OpFill && cand_sat_q[CandFill]);
+  c_det_acc_sat_flat :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) op == OpFlat && cand_sat_q[CandFlat]);
+
   localparam int unsigned HeldW = $clog2(SettleCycles + 1);
 
   // Settling monitor: cycles, this one included, that acc and both slope

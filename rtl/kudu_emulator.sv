@@ -527,6 +527,16 @@ module kudu_emulator #(
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Test-plan cover points (tb/coverage/test_plan.rst)
+  // ---------------------------------------------------------------------------
+  c_emu_state_sat :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fsm_q == StDrain && !pipe_busy && (state_re_sat || state_im_sat));
+  c_emu_output_sat :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fsm_q == StOutRound && (vout_re_sat || vout_im_sat));
+  c_emu_state_clear :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fsm_q == StIdle && upd_i && first_i && (state_re_q != '0 || state_im_q != '0));
+
   // One update at a time: upd_i only while idle.
   a_upd_not_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) upd_i |-> !busy_o);

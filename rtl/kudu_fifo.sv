@@ -95,6 +95,43 @@ module kudu_fifo #(
     (32'(wr_ptr_q) + DEPTH - 32'(rd_ptr_q)) % DEPTH == 32'(count_q) % DEPTH);
   a_flush_empties :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |=> empty_o);
+
+  // Formal properties
+  // Concurrent forms of the properties proved in flow/formal; the count bound
+  // and the pointer distance are the two assertions above.
+  a_flags_match_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (full_o == (count_q == FullCount)) && (empty_o == (count_q == '0)));
+  // With a power-of-two depth every pointer value names a word.
+  if ((1 << AddrW) != DEPTH) begin : g_pointer_check
+    a_pointers_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (wr_ptr_q <= LastAddr) && (rd_ptr_q <= LastAddr));
+  end
+  a_full_empty_pointers_equal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (full_o || empty_o) |-> (wr_ptr_q == rd_ptr_q));
+`endif
+
+`ifdef FORMAL
+  // Formal properties
+  // One expression each, as the formal flow takes them; proved by k-induction.
+  f_count_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= FullCount);
+  f_flags_match_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (full_o == (count_q == FullCount)) && (empty_o == (count_q == '0)));
+  if ((1 << AddrW) != DEPTH) begin : g_pointer_check_formal
+    f_pointers_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (wr_ptr_q <= LastAddr) && (rd_ptr_q <= LastAddr));
+  end
+  f_pointers_match_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (32'(wr_ptr_q) + DEPTH - 32'(rd_ptr_q)) % DEPTH == 32'(count_q) % DEPTH);
+  f_full_empty_pointers_equal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(full_o || empty_o) || (wr_ptr_q == rd_ptr_q));
 `endif
 
 endmodule

@@ -346,6 +346,38 @@ module kudu_prefetch #(
   end
 
 `ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Test-plan cover points (tb/coverage/test_plan.rst)
+  // ---------------------------------------------------------------------------
+  // A stream with all 16 slots reserved while the pulse pops, and a burst
+  // that the 4 KB page end makes shorter than every other limit would.
+  logic pf_full_any;
+  logic pf_page_cut [NumStreams];
+  always_comb begin
+    pf_full_any = 1'b0;
+    for (int s = 0; s < NumStreams; s++) begin
+      logic [SlotW-1:0] other_limit;
+      logic [PageBeatW-1:0] page_left;
+      other_limit = MaxBurst;
+      if (SlotsAll - reserved_q[s] < other_limit) begin
+        other_limit = SlotsAll - reserved_q[s];
+      end
+      if (to_request_q[s] < CountW'(other_limit)) begin
+        other_limit = SlotW'(to_request_q[s]);
+      end
+      page_left = PageBeats - PageBeatW'(next_addr_q[s][PageOffW-1:WordShift]);
+      pf_page_cut[s] = page_left < PageBeatW'(other_limit);
+      pf_full_any = pf_full_any || (enabled_q[s] && reserved_q[s] == SlotsAll);
+    end
+  end
+  c_pf_full_while_popping :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) pop_accept && pf_full_any);
+  c_pf_burst_cut_4k :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) !start_i && !sel_valid_q && !req_valid_q && pick_found && pf_page_cut[pick_stream]);
+  // An abort withdraws a request the master had not taken.
+  c_pf_request_withdrawn :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) req_retract);
+
   // Bytes from a burst's start to the end of its last beat, within its page.
   function automatic int unsigned burst_end(input logic [PageOffW-1:0] page_offset,
                                             input logic [7:0] len);
@@ -394,6 +426,66 @@ module kudu_prefetch #(
     aborted_q && !start_i && !req_valid_q |=> !req_valid_q);
   a_entries_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) entry_valid |-> entries_left_q != '0);
+
+  // Formal properties
+  // Concurrent forms of the properties proved in flow/formal. The credit bound
+  // is a_reserved_bounded and a_landed_within_reserved above.
+  for (genvar g = 0; g < NumStreams; g++) begin : g_stream_formal
+    // Landed beats sit between the read pointer and the stream's write
+    // pointer, so a landing beat never overwrites an entry not yet popped.
+    a_pointer_tracks_landed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      enabled_q[g] |-> (wr_ptr_q[g] - rd_ptr_q) == PtrW'(landed_q[g]));
+    a_disabled_stream_empty :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !enabled_q[g] |-> (reserved_q[g] == '0) && (landed_q[g] == '0));
+  end
+  a_no_request_while_aborted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aborted_q |-> !rd_req_valid_o);
+  // A selected burst fits its stream's free slots and remaining entries.
+  a_selection_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sel_valid_q |-> (sel_stream_q != 2'd3) && enabled_q[sel_stream_q] && !req_valid_q &&
+      (sel_beats_q != '0) && (sel_beats_q <= MaxBurst) &&
+      (32'(sel_beats_q) + 32'(reserved_q[sel_stream_q]) <= 32'(SlotsAll)) &&
+      (CountW'(sel_beats_q) <= to_request_q[sel_stream_q]));
+  a_request_tag_enabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_q |-> (req_tag_q != 2'd3) && enabled_q[req_tag_q]);
+`endif
+
+`ifdef FORMAL
+  // Formal properties
+  // One expression each, as the formal flow takes them; proved by k-induction
+  // with the harness's slave-side invariant (slots reserved = landed + owed by
+  // the master + the request not yet accepted).
+  for (genvar g = 0; g < NumStreams; g++) begin : g_stream_formal
+    // Credit: at most 16 slots reserved, and landed beats within them, so the
+    // stream's FIFO cannot overflow.
+    f_reserved_max :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) reserved_q[g] <= SlotsAll);
+    f_landed_within_reserved :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) landed_q[g] <= reserved_q[g]);
+    f_pointer_tracks_landed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !enabled_q[g] || ((wr_ptr_q[g] - rd_ptr_q) == PtrW'(landed_q[g])));
+    f_disabled_stream_empty :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      enabled_q[g] || ((reserved_q[g] == '0) && (landed_q[g] == '0)));
+  end
+  // No request is shown, so none can be accepted, once aborted.
+  f_no_request_while_aborted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(aborted_q && rd_req_valid_o));
+  f_selection_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !sel_valid_q || ((sel_stream_q != 2'd3) && enabled_q[sel_stream_q] && !req_valid_q &&
+      (sel_beats_q != '0) && (sel_beats_q <= MaxBurst) &&
+      (32'(sel_beats_q) + 32'(reserved_q[sel_stream_q]) <= 32'(SlotsAll)) &&
+      (CountW'(sel_beats_q) <= to_request_q[sel_stream_q])));
+  f_request_tag_enabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !req_valid_q || ((req_tag_q != 2'd3) && enabled_q[req_tag_q] &&
+      (32'(req_len_q) < BURST_LEN)));
 `endif
 
 endmodule

@@ -571,6 +571,103 @@ module kudu_sequencer #(
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Test-plan cover points (tb/coverage/test_plan.rst)
+  // ---------------------------------------------------------------------------
+  // Every phase entered.
+  phase_e phase_prev_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_prev_q <= PhIdle;
+    end else begin
+      phase_prev_q <= phase_q;
+    end
+  end
+  c_phase_idle :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) phase_q == PhIdle && phase_prev_q == PhDone);
+  c_phase_fetch :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) phase_q == PhFetch && phase_prev_q != PhFetch);
+  c_phase_wait_start :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) phase_q == PhWaitStart && phase_prev_q != PhWaitStart);
+  c_phase_fill :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) phase_q == PhFill && phase_prev_q != PhFill);
+  c_phase_flattop :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) phase_q == PhFlattop && phase_prev_q != PhFlattop);
+  c_phase_decay :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) phase_q == PhDecay && phase_prev_q != PhDecay);
+  c_phase_drain :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) phase_q == PhDrain && phase_prev_q != PhDrain);
+  c_phase_status :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) phase_q == PhStatus && phase_prev_q != PhStatus);
+  c_phase_done :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) phase_q == PhDone);
+  // A zero-length fill is passed over: the pulse starts in flattop or decay.
+  c_start_without_fill :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) sample_start && !abort_now && idx_next_q == '0 && next_kind_q != KindFill);
+  c_normal_end :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) normal_end);
+  // Each abort cause.
+  c_abort_underrun :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_now && underrun);
+  c_abort_rd_err :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_now && rd_err_i);
+  c_abort_wr_err :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_now && cap_wr_err_i);
+  c_abort_cap_overflow :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_now && cap_overflow_i);
+  c_abort_interlock :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_now && interlock_i);
+  c_abort_late_start :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_now && late_start);
+  // The first sample would be the very tick after the trigger.
+  c_late_start_at_trigger :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) pulse_trigger && !desc_addr_bad && pre_tick_i && delay_eff == 16'd1);
+  c_abort_in_fetch :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_now && phase_q == PhFetch);
+  // The customer's corner case: an underrun on the last flattop sample.
+  c_underrun_last_flattop :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) underrun && next_kind_q == KindFlat && rem_flat_q == 16'd1);
+  // An abort on each side of a sample's DAC-load cycle, and after the last one.
+  c_abort_before_load :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_now && sample_phase && !sample_start && !cur_loaded_q && !upd_load_i);
+  c_abort_in_load_cycle :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_now && sample_phase && upd_load_i);
+  c_abort_after_load :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_now && sample_phase && !sample_start && cur_loaded_q && run_q);
+  c_abort_after_last_load :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_now && sample_phase && cur_loaded_q && !run_q);
+  // Each skip cause.
+  c_skip_addr_err :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) pulse_trigger && desc_addr_bad);
+  c_skip_desc_bus_err :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) reject_now && fetch_result_i.bus_err);
+  c_skip_torn :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) reject_now && fetch_result_i.torn);
+  c_skip_len_err :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) reject_now && flags_d[SfLenErr]);
+  c_skip_align_err :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) reject_now && flags_d[SfAlignErr]);
+  c_skip_len_and_align_err :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) reject_now && flags_d[SfLenErr] && flags_d[SfAlignErr]);
+  // A skip whose status address is bad too: status_o only, no write.
+  c_skip_no_status_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) drain_exit && flags_q[SfSkipped] && !stat_ok_q);
+  c_skip_status_written :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) drain_exit && flags_q[SfSkipped] && stat_ok_q);
+  // Trigger ignored, saturation counted, status write error, interrupt acknowledge.
+  c_trigger_ignored :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) trig_edge && (run_phase || phase_q == PhDrain));
+  c_sat_counted :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) sat_i && (run_phase || phase_q == PhDrain));
+  c_status_wr_err :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) status_exit && stat_pending_q && stat_err_i);
+  c_irq_acked :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) irq_o && irq_ack_i && !(status_exit && cfg_q.irq_en));
+  c_irq_ack_loses_to_completion :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) irq_ack_i && status_exit && cfg_q.irq_en);
+  c_trigger_while_irq_high :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) pulse_trigger && irq_o);
+
   // Legal phase, and busy exactly when not idle.
   a_phase_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni) phase_q inside {
@@ -657,6 +754,145 @@ module kudu_sequencer #(
   a_index_steps :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sample_start && idx_next_q != '0 |-> idx_next_q == role_q.index + 1'b1);
+
+  // Formal properties
+  // Concurrent forms of the properties proved in flow/formal. Phase legality,
+  // role in run, pop at a fill/flattop tick, irq in done and stat_req in status
+  // are the assertions above; these add drive forcing and the invariants the
+  // proof rests on.
+  logic loaded_since_reset_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loaded_since_reset_q <= 1'b0;
+    end else if (load_active_o) begin
+      loaded_since_reset_q <= 1'b1;
+    end
+  end
+  // Drive is forced off from reset to the first active-set load, and from the
+  // second cycle of an abort until the next pulse loads its active set.
+  a_zero_until_first_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !loaded_since_reset_q |-> force_zero_o);
+  a_zero_while_aborted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flags_q[SfAborted] && $past(
+      flags_q[SfAborted]
+  ) |-> force_zero_o);
+  a_drive_in_fill_flat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    role_q.drive_en |-> (phase_q inside {PhFill, PhFlattop}) || last_role_held_q);
+  a_kind_matches_remaining :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) next_kind_q == kind_of(
+      rem_fill_q != '0, rem_flat_q != '0, rem_decay_q != '0
+  ));
+  a_kind_follows_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !((phase_q == PhFlattop) && (next_kind_q == KindFill)) &&
+    !((phase_q == PhDecay) && (next_kind_q inside {KindFill, KindFlat})));
+  a_run_in_sample_phases :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    run_q |-> phase_q inside {PhWaitStart, PhFill, PhFlattop, PhDecay});
+  a_pop_arm_consistent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pop_arm_q |-> run_q && (next_kind_q inside {KindFill, KindFlat}));
+  a_abort_flag_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    flags_q[SfAborted] |-> phase_q inside {PhDrain, PhStatus, PhDone, PhIdle});
+  a_abort_flag_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    flags_q[SfAborted] |-> force_zero_o || abort_d1_q);
+`endif
+
+`ifdef FORMAL
+  // Formal properties
+  // One expression each, as the formal flow takes them. Registered shadows
+  // stand in for $past and $rose; the f_kind_*, f_run_*, f_pop_arm_* and
+  // f_abort_flag_* invariants carry the k-induction over the 16-bit counters.
+  logic f_last_role_held_q;  // the last sample's role after a normal end, until the next tick
+  logic f_aborted_d1_q;  // the aborted flag was already set in the last cycle
+  logic f_never_loaded_q;  // no active-set load since reset
+  logic f_irq_d1_q;
+  logic f_run_phase_now;
+  logic f_sample_phase_now;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f_last_role_held_q <= 1'b0;
+      f_aborted_d1_q     <= 1'b0;
+      f_never_loaded_q   <= 1'b1;
+      f_irq_d1_q         <= 1'b0;
+    end else begin
+      if (tick_i) begin
+        f_last_role_held_q <= 1'b0;
+      end else if (normal_end) begin
+        f_last_role_held_q <= 1'b1;
+      end
+      f_aborted_d1_q <= flags_q[SfAborted];
+      if (load_active_o) begin
+        f_never_loaded_q <= 1'b0;
+      end
+      f_irq_d1_q <= irq_o;
+    end
+  end
+
+  assign f_run_phase_now = (phase_q == PhWaitStart) || (phase_q == PhFill) ||
+      (phase_q == PhFlattop) || (phase_q == PhDecay);
+  assign f_sample_phase_now = (phase_q == PhFill) || (phase_q == PhFlattop) || (phase_q == PhDecay);
+
+  f_phase_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (phase_q == PhIdle) || (phase_q == PhFetch) || (phase_q == PhWaitStart) ||
+    (phase_q == PhFill) || (phase_q == PhFlattop) || (phase_q == PhDecay) ||
+    (phase_q == PhDrain) || (phase_q == PhStatus) || (phase_q == PhDone));
+  // Drive forced off from reset to the first load, and whenever the pulse is
+  // aborted (from the second cycle of the flag) until the next pulse re-arms.
+  f_zero_until_first_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !f_never_loaded_q || force_zero_o);
+  f_zero_while_aborted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(flags_q[SfAborted] && f_aborted_d1_q) || force_zero_o);
+  // A role is active only in fill, flattop or decay, or as the held last role.
+  f_role_in_run :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !role_q.active || f_sample_phase_now || f_last_role_held_q);
+  f_drive_in_fill_flat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !role_q.drive_en || (role_q.active && (role_q.slope != SlopeNone) &&
+      ((phase_q == PhFill) || (phase_q == PhFlattop) || f_last_role_held_q)));
+  f_capture_beam_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(role_q.capture || role_q.beam) || role_q.active);
+  // Pops only in the tick cycle of a fill or flattop sample.
+  f_pop_fill_flat_tick :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !pop_o || (tick_i && run_q && ((next_kind_q == KindFill) || (next_kind_q == KindFlat)) &&
+      ((phase_q == PhWaitStart) || (phase_q == PhFill) || (phase_q == PhFlattop))));
+  // The interrupt rises only in done; the status request only in status.
+  f_irq_rises_in_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(irq_o && !f_irq_d1_q) || (phase_q == PhDone));
+  f_stat_req_in_status :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !stat_req_o || ((phase_q == PhStatus) && stat_pending_q));
+  // Invariants for the inductive step, proved with the rest.
+  f_kind_matches_remaining :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) next_kind_q == kind_of(
+      rem_fill_q != '0, rem_flat_q != '0, rem_decay_q != '0
+  ));
+  f_kind_follows_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !((phase_q == PhFlattop) && (next_kind_q == KindFill)) &&
+    !((phase_q == PhDecay) && ((next_kind_q == KindFill) || (next_kind_q == KindFlat))));
+  f_run_in_sample_phases :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !run_q || f_run_phase_now);
+  f_pop_arm_consistent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !pop_arm_q || (run_q && ((next_kind_q == KindFill) || (next_kind_q == KindFlat))));
+  f_abort_flag_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !flags_q[SfAborted] || (phase_q == PhDrain) || (phase_q == PhStatus) ||
+      (phase_q == PhDone) || (phase_q == PhIdle));
+  f_abort_flag_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !flags_q[SfAborted] || force_zero_o || abort_d1_q);
 `endif
 
 endmodule
