@@ -11,13 +11,14 @@ for run in "$@"; do
   start=$(date +%s)
   if timeout "${RUN_TIMEOUT:-900}" make --no-print-directory -s "run-$run" >"$log" 2>&1; then
     result=PASS; passed=$((passed + 1))
+    if grep -qx "$run" <<<"$known"; then result="PASS (listed in tests/known_failures.txt: take it off the list)"; fi
   else
     result=FAIL; failed=$((failed + 1))
     if grep -qx "$run" <<<"$known"; then result="FAIL (known issue)"; else unexpected=$((unexpected + 1)); fi
   fi
   printf '%-34s %s  %ss\n' "$run" "$result" "$(( $(date +%s) - start ))"
   grep -E '^(MEASURED|RESULT)' "$log" | sed 's/^/    /'
-  [ "$result" = PASS ] || tail -n 15 "$log" | sed 's/^/    | /'
+  [ "${result%% *}" = PASS ] || tail -n 15 "$log" | sed 's/^/    | /'
 done
 echo "$passed passed, $failed failed"
 [ "$unexpected" -eq 0 ]

@@ -1033,11 +1033,10 @@ void case_stall(Bench& bench) {
   bench.mem.clear_faults();
 
   // Write side, capture on: AW and W ready held low (then, separately, B held
-  // back) for S microseconds from the middle of flattop sample 20. Section 9:
-  // the capture FIFO is nearly empty when a stall begins and rides out 16 us
-  // less the refill latency and the stall's phase against the tick, so 15 us is
-  // the pass bar for both. A B stall lets up to 4 bursts (two samples) leave
-  // the FIFO before the master runs out of write credit, so it rides out more.
+  // back) for S microseconds from the middle of flattop sample 20. The target
+  // is the requirement's 16 us for both; the capture FIFO is nearly empty when
+  // a stall begins. A B stall lets up to 4 bursts (two samples) leave the FIFO
+  // before the master runs out of write credit, so it rides out more.
   const double write_stalls_us[] = {4, 8, 12, 14, 15, 15.5, 16, 16.5, 17, 18, 20, 22, 24};
   const size_t write_stall_count = sizeof write_stalls_us / sizeof write_stalls_us[0];
   auto write_sweep = [&](bool b_channel, bool& longest_overflowed) {
@@ -1078,16 +1077,16 @@ void case_stall(Bench& bench) {
   const double longest_b = write_sweep(true, b_bit);
   std::printf(
       "MEASURED longest_write_stall_us=%.1f (target 16): AWREADY and WREADY held low for S us "
-      "from mid-sample %u, S stepped 4..24, longest S with no cap_overflow (pass bar 15)\n",
+      "from mid-sample %u, S stepped 4..24, longest S with no cap_overflow\n",
       longest_write, stall_sample);
   std::printf("MEASURED longest_bresp_stall_us=%.1f (target 16): B held back for S us from "
-              "mid-sample %u, longest S with no cap_overflow (pass bar 15)\n",
+              "mid-sample %u, longest S with no cap_overflow\n",
               longest_b, stall_sample);
-  if (longest_write < 15) {
-    bench.sb.error(bench.cycle, "write stall of 15 us (16 us less refill and phase) not ridden out");
+  if (longest_write < 16) {
+    bench.sb.error(bench.cycle, "write stall of 16 us not ridden out");
   }
-  if (longest_b < 15) {
-    bench.sb.error(bench.cycle, "B stall of 15 us (16 us less refill and phase) not ridden out");
+  if (longest_b < 16) {
+    bench.sb.error(bench.cycle, "B stall of 16 us not ridden out");
   }
   if (!aw_w_bit || !b_bit) {
     bench.sb.error(bench.cycle, "a 24 us write-side stall caused no capture overflow: the stall "

@@ -5,6 +5,7 @@
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
+#include <cstring>
 #include <cstdlib>
 #include <deque>
 #include <memory>
@@ -739,6 +740,9 @@ long stall_ridden_cycles(Harness& harness, long phase) {
 int main(int argc, char** argv) {
   auto ctx = std::make_unique<VerilatedContext>();
   ctx->commandArgs(argc, argv);
+  // +stall16: hold the stall to the requirement's full 16 us at every phase,
+  // with no allowance for the refill latency (a known miss, run on its own).
+  const bool strict_stall = std::strlen(ctx->commandArgsPlusMatch("stall16")) > 0;
   Harness harness(ctx.get());
   harness.power_up();
 
@@ -847,7 +851,7 @@ int main(int argc, char** argv) {
   // Section 9: 16 us less the refill latency (responder latency up to 40 cycles
   // plus the unit's issue path) and the phase of the stall against the tick.
   constexpr long kRefillAllowance = 40 + 24;
-  const bool stall_ok = worst >= 16 * kSampleDiv - kRefillAllowance;
+  const bool stall_ok = worst >= 16 * kSampleDiv - (strict_stall ? 0 : kRefillAllowance);
 
   const bool exercised = harness.full_bursts_ > 0 && harness.page_cut_bursts_ > 0 && harness.single_bursts_ > 0 &&
                          harness.pops_checked_ > 10000 && harness.error_strobes_ > 0 && harness.resets_ > 5 &&
@@ -862,9 +866,9 @@ int main(int argc, char** argv) {
               harness.bursts_, harness.full_bursts_, harness.single_bursts_, harness.page_cut_bursts_,
               harness.pops_checked_, harness.error_beats_, harness.error_strobes_, harness.aborts_, harness.restarts_,
               harness.resets_, harness.max_credit_seen_, harness.late_ticks_);
-  std::printf("RESULT %s unit_prefetch BURST_LEN=%d: %ld checks, %ld cases, %ld cycles, %ld failures "
+  std::printf("RESULT %s unit_prefetch%s BURST_LEN=%d: %ld checks, %ld cases, %ld cycles, %ld failures "
               "(%ld functional)%s%s\n",
-              pass ? "PASS" : "FAIL", kBurstLen, harness.checks_, harness.cases_, harness.cycle_, harness.fails_,
+              pass ? "PASS" : "FAIL", strict_stall ? "_stall16" : "", kBurstLen, harness.checks_, harness.cases_, harness.cycle_, harness.fails_,
               functional_fails, exercised ? "" : ", coverage of the cases incomplete",
               stall_ok ? "" : ", stall target missed");
   return pass ? 0 : 1;

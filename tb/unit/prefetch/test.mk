@@ -11,3 +11,6 @@ tb_prefetch_bl16_VFLAGS := -GDATA_W=18 -GBURST_LEN=16 -CFLAGS -DTB_BURST_LEN=16
 RUNS += unit_prefetch
 unit_prefetch_DEPS = $(BIN_tb_prefetch) $(BIN_tb_prefetch_bl16)
 unit_prefetch_CMD = $(BIN_tb_prefetch) $(VRUN_ARGS) +verilator+seed+31 && $(BIN_tb_prefetch_bl16) $(VRUN_ARGS) +verilator+seed+32
+RUNS += unit_prefetch_stall16
+unit_prefetch_stall16_DEPS = $(BIN_tb_prefetch)
+unit_prefetch_stall16_CMD = $(BIN_tb_prefetch) $(VRUN_ARGS) +verilator+seed+31 +stall16

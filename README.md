@@ -60,7 +60,7 @@ Figures measured by `make test` (each line of the run's log starting
 | ADC strobe to DAC update | 18 cycles, every sample | at most 32 | `unit_ctrl`, every `top_*` run |
 | emulator against double-precision Eq. (3), NumPy and scipy.signal.lfilter | 0.502 LSB worst, 23 pulses | within 4 LSB of 18 bits | `unit_emulator_dp` (RTL), `model_dp` (model) |
 | pulses with mixed settings over mid-pulse descriptor rewrites | 0 over 238 rewrites, 240 pulses | none over at least 200 | `top_rewrites` |
-| longest read stall ridden out without underrun | 16.0 µs from mid-sample (stepped by 0.5 µs; 16.5 µs underruns); 15.95 µs at the worst of 7 phases against the tick | 16 µs | `top_stall`; `unit_prefetch` |
+| longest read stall ridden out without underrun | 16.0 µs from mid-sample (stepped by 0.5 µs; 16.5 µs underruns); 15.95 µs at the worst of 7 phases against the tick (missed) | 16 µs | `top_stall`; `unit_prefetch_stall16` |
 | longest write stall ridden out without capture overflow (AW/W held; B held) | 16.5 µs; 18.0 µs | 16 µs | `top_stall` |
 | decay against \|v_0\|·exp(−ω½kT), ω½T programmed as 1 − exp(−ω½T), no detuning | 0.50 LSB | within 1 LSB | `unit_emulator` |
 | emulator update time | 41 cycles | at most 64 | `unit_emulator` |
@@ -96,6 +96,7 @@ without failing CI.
 - An abort in the ~18 cycles between the active-set load and sample 0's
   DAC-load cycle reports abort_index 0, like an abort before the load; the
   model cannot tell the two apart, so the harness does not inject aborts there.
-- The read stall ridden out at the worst phase is 15.95 µs, not 16 µs
-  (`unit_prefetch`): 16 entries at one per µs cover 16 µs less the refill
-  latency when the stall starts just after a pop; a 17th entry would be needed.
+- `unit_prefetch_stall16` fails: the read stall ridden out at the worst phase
+  is 15.95 µs, not 16 µs; a stall that starts just after a pop, with that
+  pop's refill still in flight, finds 15 landed entries, so the 16-entry FIFO
+  would need a 17th entry to cover it.
