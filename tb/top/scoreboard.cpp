@@ -7,6 +7,9 @@
 namespace kudu_tb {
 
 namespace {
+
+// Entries of the capture FIFO (section 9): what an abort can discard.
+constexpr int64_t kCaptureFifoDepth = 16;
 constexpr int kMaxMessages = 40;
 constexpr uint32_t kCountMax = 0xffff;    // 16-bit saturating status counters
 constexpr int kCaptureMargin = 8;         // words after each buffer that must stay untouched
@@ -289,6 +292,7 @@ void Scoreboard::final_check(Pulse& pulse) {
             &pulse);
     }
     bool gap_seen = false;
+    int64_t first_gap = -1;
     int reported = 0;
     for (uint32_t index = 0; index < judged; ++index) {
       const uint64_t word = (*snaps[buffer])[index];
@@ -308,6 +312,7 @@ void Scoreboard::final_check(Pulse& pulse) {
           if (gap_seen) problem = "written after an unwritten entry: not a prefix";
         } else if (word == Host::kCanary) {
           if (!in_error_range(pulse, addr)) {
+            if (!gap_seen) first_gap = index;
             gap_seen = true;
             if (!aborted) problem = "not written";
           }
@@ -321,6 +326,16 @@ void Scoreboard::final_check(Pulse& pulse) {
         error(cycle, std::string("capture ") + names[buffer] + "[" + std::to_string(index) +
                          "] at " + hex(addr) + ": " + problem, &pulse);
       }
+    }
+    // An abort discards only what still waits in the capture FIFO: every sample
+    // pushed before it is written, or among the last 16 (plus the one whose
+    // update met the abort).
+    const int64_t abort_index = pulse.status.rec.abort_index;
+    if (aborted && first_gap >= 0 && first_gap < abort_index - kCaptureFifoDepth - 1) {
+      error(cycle, std::string("capture ") + names[buffer] + " stops at sample " +
+                       std::to_string(first_gap) + ", more than the capture FIFO's " +
+                       std::to_string(kCaptureFifoDepth) + " before abort_index " +
+                       std::to_string(abort_index), &pulse);
     }
   }
 }
