@@ -58,8 +58,8 @@ four samples per period of the 250 kHz IF.
 ======================  =======  =============================  ======================================
 parameter               default  legal range                    notes
 ======================  =======  =============================  ======================================
-``DATA_W``              18       16 to 18                       ADC, DAC, tables; tested at 18 only
-``STATE_W``             32       ``DATA_W`` + 2 to 32           emulator state per component
+``DATA_W``              18       18                             ADC, DAC, tables (units: 16 to 18)
+``STATE_W``             32       ``DATA_W`` + 2 to 32           emulator state; tested at 32 only
 ``AXI_DW``              64       64                             the memory layouts are 64-bit words
 ``MAX_SAMPLES``         4096     16 to 65535                    fill + flattop + decay
 ``SAMPLE_DIV``          500      128 to 65535                   clock cycles per sample
@@ -73,8 +73,9 @@ parameter               default  legal range                    notes
 Every range is checked at elaboration; an illegal value stops elaboration.
 ``SAMPLE_DIV`` of at least 128 leaves room for the controller latency (at most
 32 cycles) plus the emulator update (at most 64 cycles) plus the active-set
-load, inside one sample. The number-format ranges of section 6 are met at
-``DATA_W`` = 18.
+load, inside one sample. The number-format ranges of section 6 meet the
+requirements at ``DATA_W`` = 18 only (at 16, GAIN's resolution would be
+1/128), so the top accepts 18; the datapath units are written for 16 to 18.
 
 3. Ports of ``kudu_llrf``
 =========================
@@ -920,7 +921,7 @@ run                           what it shows
 ``unit_ctrl``                 the controller against the model: saturation corners, GAIN ±250,
                               enables, role taken at the DAC load, force-zero; latency
 ``unit_detuning``             the broken line against the model, saturation, held phases
-``unit_emulator``             bit for bit against the model, 31 pulses; update time; decay
+``unit_emulator``             bit for bit against the model, 32 pulses; update time; decay
                               envelope |E|^k
 ``unit_emulator_dp``          the RTL emulator's output against double precision
 ``unit_emulator_decay_exp``   TESLA decay within 1 LSB of exp(−ω½kT) (fails: see 6.4)

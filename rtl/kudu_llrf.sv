@@ -43,8 +43,10 @@ module kudu_llrf
   // ---------------------------------------------------------------------------
   // Parameter legality (section 2 of the specification)
   // ---------------------------------------------------------------------------
-  if (DATA_W < 16 || DATA_W > 18) begin : g_bad_data_w
-    $fatal(1, "kudu_llrf: DATA_W must be 16 to 18");
+  // The number formats meet the required ranges (GAIN to 250 at 1/256 or
+  // finer) at 18 bits only; the datapath units themselves take 16 to 18.
+  if (DATA_W != 18) begin : g_bad_data_w
+    $fatal(1, "kudu_llrf: DATA_W must be 18");
   end
   if (STATE_W < DATA_W + 2 || STATE_W > 32) begin : g_bad_state_w
     $fatal(1, "kudu_llrf: STATE_W must be DATA_W + 2 to 32");

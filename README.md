@@ -29,8 +29,7 @@ The specification is [doc/spec.rst](doc/spec.rst).
 | `tb/dp/` | double-precision NumPy/scipy check of Eq. (3) |
 | `tb/unit/` | unit testbenches (C++ on Verilator) |
 | `tb/top/` | top-level C++ harness: AXI4 memory model, host model, scoreboard |
-| `tests/cases/` | test inputs written by this project |
-| `tests/fixtures/` | test inputs taken from elsewhere (none yet) |
+| `tests/` | `known_failures.txt` (runs that fail today, with reasons) and the mutant table; test stimulus is generated from fixed seeds inside the testbenches, so there are no `tests/cases/` or `tests/fixtures/` files yet |
 | `flow/` | elaboration script, timing constraints, OpenROAD flow settings |
 | `doc/` | the specification |
 
@@ -44,7 +43,8 @@ Python 3 with NumPy and scipy (1.17.1 was used).
     make run-<name>          # one run, e.g. make run-unit_ctrl
 
 `make test` prints each run with PASS or FAIL and the figures it measured
-(lines starting `MEASURED`).
+(lines starting `MEASURED`). From a fresh clone, `bash .ci/run` took 2 min
+47 s on this 8-core machine (target: ten minutes).
 
 ## Status
 
@@ -58,7 +58,7 @@ Figures measured by `make test` (each line of the run's log starting
 | figure | measured | target | run |
 |---|---|---|---|
 | ADC strobe to DAC update | 18 cycles, every sample | at most 32 | `unit_ctrl`, every `top_*` run |
-| emulator against double-precision Eq. (3), NumPy and scipy.signal.lfilter | 0.502 LSB worst, 23 pulses | within 4 LSB of 18 bits | `unit_emulator_dp` (RTL), `model_dp` (model) |
+| emulator against double-precision Eq. (3), NumPy and scipy.signal.lfilter | 0.502 LSB worst: RTL over 23 pulses, model over 25 | within 4 LSB of 18 bits | `unit_emulator_dp` (RTL), `model_dp` (model) |
 | pulses with mixed settings over mid-pulse descriptor rewrites | 0 over 238 rewrites, 240 pulses | none over at least 200 | `top_rewrites` |
 | longest read stall ridden out without underrun | 16.0 µs from mid-sample (stepped by 0.5 µs; 16.5 µs underruns); 15.95 µs at the worst of 7 phases against the tick (missed) | 16 µs | `top_stall`; `unit_prefetch_stall16` |
 | longest write stall ridden out without capture overflow (AW/W held; B held) | 16.5 µs; 18.0 µs | 16 µs | `top_stall` |
@@ -91,8 +91,8 @@ without failing CI.
   and elab only.
 - `make pnr` (the OpenROAD flow to routed layout at both corners) is not a
   make target yet; no layout figure is claimed.
-- Only DATA_W = 18 is tested; 16 and 17 are accepted by the elaboration checks
-  but never run.
+- STATE_W other than 32 is accepted (DATA_W + 2 to 32) but no test runs it in
+  RTL; the model's `decay_stall` check runs a 19-bit state.
 - An abort in the ~18 cycles between the active-set load and sample 0's
   DAC-load cycle reports abort_index 0, like an abort before the load; the
   model cannot tell the two apart, so the harness does not inject aborts there.
