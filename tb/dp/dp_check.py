@@ -37,7 +37,7 @@ def parse(path):
                         raise TraceError(f"{where}: repeated param {fields[1]}")
                     params[fields[1]] = int(fields[2])
                 elif fields[0] == "s" and len(fields) == 8 and pulses:
-                    pulses[-1][2].append([int(v) for v in fields[1:]])
+                    pulses[-1][2].append([int(field) for field in fields[1:]])
                 else:
                     raise TraceError(f"{where}: cannot parse: {line.strip()}")
             except ValueError as err:

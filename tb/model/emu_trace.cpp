@@ -1,7 +1,7 @@
 // Runs the bit-true emulator and detuning generator over the TESLA parameter set and
 // random parameter sets from fixed seeds, and writes the sample trace that the
 // double-precision check of Eq. (3) (*Superconducting cavity driving with FPGA
-// controller*) reads. Usage: emu_trace OUT_FILE [RANDOM_SETS]
+// controller*) reads.
 #include <algorithm>
 #include <cmath>
 #include <cstdint>
@@ -60,58 +60,58 @@ int64_t clamp_i32(double value) {
 // with constant drive, a flattop that holds the field against the broken-line
 // detuning, beam in the flattop and a free decay.
 Pulse tesla_pulse() {
-  Pulse p;
-  p.name = "tesla";
-  kudu::Descriptor& d = p.desc;
-  d.fill_len = 500;
-  d.flat_len = 800;
-  d.decay_len = 1200;
-  d.w_half_t = 23423913;
-  const double a = static_cast<double>(d.w_half_t) / kEScale;
-  const double f_mag = 1.3 * a;  // resonant steady state |v| = 1.3 |u|
+  Pulse pulse;
+  pulse.name = "tesla";
+  kudu::Descriptor& desc = pulse.desc;
+  desc.fill_len = 500;
+  desc.flat_len = 800;
+  desc.decay_len = 1200;
+  desc.w_half_t = 23423913;
+  const double w_half_t = static_cast<double>(desc.w_half_t) / kEScale;
+  const double f_mag = 1.3 * w_half_t;  // resonant steady state |v| = 1.3 |u|
   const double f_phase = 0.6;
-  d.f.re = std::llround(f_mag * std::cos(f_phase) * kEScale);
-  d.f.im = std::llround(f_mag * std::sin(f_phase) * kEScale);
+  desc.f.re = std::llround(f_mag * std::cos(f_phase) * kEScale);
+  desc.f.im = std::llround(f_mag * std::sin(f_phase) * kEScale);
   const double det_start_hz = -30.0;
   const double det_fill_end_hz = 60.0;
   const double det_flat_end_hz = 120.0;
-  d.detune_start = std::llround(kTwoPi * det_start_hz * 1e-6 * kEScale);
-  d.fill_slope =
-      std::llround(kTwoPi * (det_fill_end_hz - det_start_hz) * 1e-6 / d.fill_len * kSlopeScale);
-  d.flat_slope =
-      std::llround(kTwoPi * (det_flat_end_hz - det_fill_end_hz) * 1e-6 / d.flat_len * kSlopeScale);
-  d.ub = kudu::Cplx{static_cast<int64_t>(0.1 * kFullScale), static_cast<int64_t>(-0.05 * kFullScale)};
-  d.ub_start = 700;
-  d.ub_len = 400;
+  desc.detune_start = std::llround(kTwoPi * det_start_hz * 1e-6 * kEScale);
+  desc.fill_slope =
+      std::llround(kTwoPi * (det_fill_end_hz - det_start_hz) * 1e-6 / desc.fill_len * kSlopeScale);
+  desc.flat_slope =
+      std::llround(kTwoPi * (det_flat_end_hz - det_fill_end_hz) * 1e-6 / desc.flat_len * kSlopeScale);
+  desc.ub = kudu::Cplx{static_cast<int64_t>(0.1 * kFullScale), static_cast<int64_t>(-0.05 * kFullScale)};
+  desc.ub_start = 700;
+  desc.ub_len = 400;
 
   // Fill: constant forward drive. Flattop: the steady-state drive of Eq. (3),
   // u = V·(w_half - i·dw)·T / F, for the field level the fill reached.
   const double fill_drive = 0.6 * kFullScale;
-  const double fr = static_cast<double>(d.f.re) / kEScale;
-  const double fi = static_cast<double>(d.f.im) / kEScale;
+  const double fr = static_cast<double>(desc.f.re) / kEScale;
+  const double fi = static_cast<double>(desc.f.im) / kEScale;
   double v_re = 0.0;
   double v_im = 0.0;
-  double dw = static_cast<double>(d.detune_start) / kEScale;
-  for (uint32_t k = 0; k < d.n_tab(); ++k) {
-    if (k > 0) dw += static_cast<double>(k < d.fill_len ? d.fill_slope : d.flat_slope) / kSlopeScale;
+  double dw = static_cast<double>(desc.detune_start) / kEScale;
+  for (uint32_t k = 0; k < desc.n_tab(); ++k) {
+    if (k > 0) dw += static_cast<double>(k < desc.fill_len ? desc.fill_slope : desc.flat_slope) / kSlopeScale;
     double u_re = fill_drive;
     double u_im = 0.0;
-    if (k >= d.fill_len) {
-      // (v_re + i v_im)(a - i dw) / F
-      const double num_re = v_re * a + v_im * dw;
-      const double num_im = v_im * a - v_re * dw;
+    if (k >= desc.fill_len) {
+      // (v_re + i v_im)(w_half_t - i dw) / F
+      const double num_re = v_re * w_half_t + v_im * dw;
+      const double num_im = v_im * w_half_t - v_re * dw;
       const double den = fr * fr + fi * fi;
       u_re = (num_re * fr + num_im * fi) / den;
       u_im = (num_im * fr - num_re * fi) / den;
     } else {
-      const double nr = (1.0 - a) * v_re - dw * v_im + fr * u_re - fi * u_im;
-      const double ni = (1.0 - a) * v_im + dw * v_re + fr * u_im + fi * u_re;
+      const double nr = (1.0 - w_half_t) * v_re - dw * v_im + fr * u_re - fi * u_im;
+      const double ni = (1.0 - w_half_t) * v_im + dw * v_re + fr * u_im + fi * u_re;
       v_re = nr;
       v_im = ni;
     }
-    p.drive.push_back(kudu::Cplx{clamp_data(u_re), clamp_data(u_im)});
+    pulse.drive.push_back(kudu::Cplx{clamp_data(u_re), clamp_data(u_im)});
   }
-  return p;
+  return pulse;
 }
 
 // A random parameter set that keeps |v| below full scale: |dw| <= sqrt(w_half_T)/2
@@ -119,122 +119,122 @@ Pulse tesla_pulse() {
 // |F|·|u - ub|/w_half_T stays below 0.8 of full scale for the largest |u - ub|.
 Pulse random_pulse(int index) {
   std::mt19937_64 rng(kBaseSeed + static_cast<uint64_t>(index) * 7919U);
-  Pulse p;
-  p.name = "random" + std::to_string(index);
-  kudu::Descriptor& d = p.desc;
+  Pulse pulse;
+  pulse.name = "random" + std::to_string(index);
+  kudu::Descriptor& desc = pulse.desc;
 
-  const double a = std::exp2(uniform(rng, -12.0, -6.0));
-  d.w_half_t = std::llround(a * kEScale);
-  const double a_q = static_cast<double>(d.w_half_t) / kEScale;
+  const double w_half_t_target = std::exp2(uniform(rng, -12.0, -6.0));
+  desc.w_half_t = std::llround(w_half_t_target * kEScale);
+  const double w_half_t = static_cast<double>(desc.w_half_t) / kEScale;
   // Half the sets detune by a few bandwidths, half out to the stability bound.
   const bool wide_detuning = uniform_int(rng, 0, 1) == 1;
-  const double dw_max = wide_detuning ? 0.5 * std::sqrt(a_q) : std::fmin(0.5 * std::sqrt(a_q), 3.0 * a_q);
+  const double dw_max = wide_detuning ? 0.5 * std::sqrt(w_half_t) : std::fmin(0.5 * std::sqrt(w_half_t), 3.0 * w_half_t);
 
   const double drive_lim = uniform(rng, 0.2, 0.95);  // per component, of full scale
   const double beam_lim = uniform(rng, 0.0, 0.3);
   const double err_max = std::sqrt(2.0) * (drive_lim + beam_lim);
-  const double f_mag = uniform(rng, 0.5, 1.0) * 0.8 * a_q / err_max;
+  const double f_mag = uniform(rng, 0.5, 1.0) * 0.8 * w_half_t / err_max;
   const double f_phase = uniform(rng, -3.14159, 3.14159);
-  d.f.re = std::llround(f_mag * std::cos(f_phase) * kEScale);
-  d.f.im = std::llround(f_mag * std::sin(f_phase) * kEScale);
+  desc.f.re = std::llround(f_mag * std::cos(f_phase) * kEScale);
+  desc.f.im = std::llround(f_mag * std::sin(f_phase) * kEScale);
 
   // Lengths: tens to a few thousand samples, sometimes with an empty fill or flattop.
   const int shape = static_cast<int>(uniform_int(rng, 0, 9));
-  d.fill_len = shape == 0 ? 0 : static_cast<uint32_t>(uniform_int(rng, 10, 1200));
-  d.flat_len = shape == 1 ? 0 : static_cast<uint32_t>(uniform_int(rng, 10, 1500));
-  d.decay_len = static_cast<uint32_t>(uniform_int(rng, 10, 1300));
-  if (d.n_all() > static_cast<uint32_t>(kMaxSamples)) d.decay_len = kMaxSamples - d.n_tab();
+  desc.fill_len = shape == 0 ? 0 : static_cast<uint32_t>(uniform_int(rng, 10, 1200));
+  desc.flat_len = shape == 1 ? 0 : static_cast<uint32_t>(uniform_int(rng, 10, 1500));
+  desc.decay_len = static_cast<uint32_t>(uniform_int(rng, 10, 1300));
+  if (desc.n_all() > static_cast<uint32_t>(kMaxSamples)) desc.decay_len = kMaxSamples - desc.n_tab();
 
   // Detuning: constant (both slopes zero) in a third of the sets, one slope zero in
   // some, else a broken line through random corner values within +-dw_max.
   const double det0 = uniform(rng, -dw_max, dw_max);
   const double det1 = uniform(rng, -dw_max, dw_max);
   const double det2 = uniform(rng, -dw_max, dw_max);
-  d.detune_start = std::llround(det0 * kEScale);
+  desc.detune_start = std::llround(det0 * kEScale);
   const int slope_kind = static_cast<int>(uniform_int(rng, 0, 5));
-  if (slope_kind >= 2 && d.fill_len > 0) {
-    d.fill_slope = clamp_i32((det1 - det0) / d.fill_len * kSlopeScale);
+  if (slope_kind >= 2 && desc.fill_len > 0) {
+    desc.fill_slope = clamp_i32((det1 - det0) / desc.fill_len * kSlopeScale);
   }
-  if ((slope_kind == 3 || slope_kind >= 4) && d.flat_len > 0) {
-    const double det_fill_end = det0 + static_cast<double>(d.fill_slope) / kSlopeScale * d.fill_len;
-    d.flat_slope = clamp_i32((det2 - det_fill_end) / d.flat_len * kSlopeScale);
+  if ((slope_kind == 3 || slope_kind >= 4) && desc.flat_len > 0) {
+    const double det_fill_end = det0 + static_cast<double>(desc.fill_slope) / kSlopeScale * desc.fill_len;
+    desc.flat_slope = clamp_i32((det2 - det_fill_end) / desc.flat_len * kSlopeScale);
   }
-  if (slope_kind == 2) d.flat_slope = 0;
+  if (slope_kind == 2) desc.flat_slope = 0;
 
   // Drive: segments of constant value or a random walk, within +-drive_lim.
   const double lim = drive_lim * kFullScale;
-  uint32_t k = 0;
-  while (k < d.n_tab()) {
+  uint32_t sample = 0;
+  while (sample < desc.n_tab()) {
     const uint32_t seg = static_cast<uint32_t>(uniform_int(rng, 20, 400));
     const bool walk = uniform_int(rng, 0, 1) == 1;
     double u_re = uniform(rng, -lim, lim);
     double u_im = uniform(rng, -lim, lim);
     const double step = uniform(rng, 0.001, 0.02) * kFullScale;
-    for (uint32_t j = 0; j < seg && k < d.n_tab(); ++j, ++k) {
+    for (uint32_t j = 0; j < seg && sample < desc.n_tab(); ++j, ++sample) {
       if (walk) {
         u_re = std::fmin(lim, std::fmax(-lim, u_re + uniform(rng, -step, step)));
         u_im = std::fmin(lim, std::fmax(-lim, u_im + uniform(rng, -step, step)));
       }
-      p.drive.push_back(kudu::Cplx{clamp_data(u_re), clamp_data(u_im)});
+      pulse.drive.push_back(kudu::Cplx{clamp_data(u_re), clamp_data(u_im)});
     }
   }
 
   // Beam: one phasor inside a random window, which may reach into decay.
   const double blim = beam_lim * kFullScale;
-  d.ub = kudu::Cplx{clamp_data(uniform(rng, -blim, blim)), clamp_data(uniform(rng, -blim, blim))};
-  d.ub_start = static_cast<uint32_t>(uniform_int(rng, 0, d.n_all() - 1));
-  d.ub_len = static_cast<uint32_t>(uniform_int(rng, 0, d.n_all()));
-  return p;
+  desc.ub = kudu::Cplx{clamp_data(uniform(rng, -blim, blim)), clamp_data(uniform(rng, -blim, blim))};
+  desc.ub_start = static_cast<uint32_t>(uniform_int(rng, 0, desc.n_all() - 1));
+  desc.ub_len = static_cast<uint32_t>(uniform_int(rng, 0, desc.n_all()));
+  return pulse;
 }
 
-bool write_pulse(FILE* out, Pulse& p) {
+bool write_pulse(FILE* out, Pulse& pulse) {
   const kudu::Config cfg{kDataW, kStateW};
   kudu::Emulator emulator(cfg);
   kudu::Detuning detuning;
   emulator.reset();
   detuning.reset();
-  const kudu::Descriptor& d = p.desc;
-  std::fprintf(out, "pulse %s\n", p.name.c_str());
+  const kudu::Descriptor& desc = pulse.desc;
+  std::fprintf(out, "pulse %s\n", pulse.name.c_str());
   std::fprintf(out, "param data_w %d\nparam state_w %d\n", kDataW, kStateW);
-  std::fprintf(out, "param w_half_t %lld\n", static_cast<long long>(d.w_half_t));
-  std::fprintf(out, "param f_re %lld\nparam f_im %lld\n", static_cast<long long>(d.f.re),
-               static_cast<long long>(d.f.im));
-  std::fprintf(out, "param detune_start %lld\n", static_cast<long long>(d.detune_start));
+  std::fprintf(out, "param w_half_t %lld\n", static_cast<long long>(desc.w_half_t));
+  std::fprintf(out, "param f_re %lld\nparam f_im %lld\n", static_cast<long long>(desc.f.re),
+               static_cast<long long>(desc.f.im));
+  std::fprintf(out, "param detune_start %lld\n", static_cast<long long>(desc.detune_start));
   std::fprintf(out, "param fill_slope %lld\nparam flat_slope %lld\n",
-               static_cast<long long>(d.fill_slope), static_cast<long long>(d.flat_slope));
-  std::fprintf(out, "param fill_len %u\nparam flat_len %u\nparam decay_len %u\n", d.fill_len,
-               d.flat_len, d.decay_len);
+               static_cast<long long>(desc.fill_slope), static_cast<long long>(desc.flat_slope));
+  std::fprintf(out, "param fill_len %u\nparam flat_len %u\nparam decay_len %u\n", desc.fill_len,
+               desc.flat_len, desc.decay_len);
   const int64_t full_scale = 1 << (kDataW - 1);
   int64_t peak = 0;
-  for (uint32_t k = 0; k < d.n_all(); ++k) {
-    const bool fill = k < d.fill_len;
-    const bool flat = !fill && k < d.n_tab();
+  for (uint32_t k = 0; k < desc.n_all(); ++k) {
+    const bool fill = k < desc.fill_len;
+    const bool flat = !fill && k < desc.n_tab();
     if (k == 0) {
-      detuning.first(d);
+      detuning.first(desc);
     } else {
-      detuning.step(fill ? 1 : (flat ? 2 : 0), d);
+      detuning.step(fill ? 1 : (flat ? 2 : 0), desc);
     }
-    const kudu::Cplx drive = (fill || flat) ? p.drive[k] : kudu::Cplx{};
-    const bool in_beam = k >= d.ub_start && k < d.ub_start + d.ub_len;
-    const kudu::Cplx beam = in_beam ? d.ub : kudu::Cplx{};
-    emulator.update(d, detuning.dw(), drive, beam, k == 0);
-    const kudu::Cplx v = emulator.out();
-    peak = std::max(peak, std::max(v.re < 0 ? -v.re : v.re, v.im < 0 ? -v.im : v.im));
+    const kudu::Cplx drive = (fill || flat) ? pulse.drive[k] : kudu::Cplx{};
+    const bool in_beam = k >= desc.ub_start && k < desc.ub_start + desc.ub_len;
+    const kudu::Cplx beam = in_beam ? desc.ub : kudu::Cplx{};
+    emulator.update(desc, detuning.dw(), drive, beam, k == 0);
+    const kudu::Cplx v_out = emulator.out();
+    peak = std::max(peak, std::max(v_out.re < 0 ? -v_out.re : v_out.re, v_out.im < 0 ? -v_out.im : v_out.im));
     std::fprintf(out, "s %u %lld %lld %lld %lld %lld %lld\n", k, static_cast<long long>(drive.re),
                  static_cast<long long>(drive.im), static_cast<long long>(beam.re),
-                 static_cast<long long>(beam.im), static_cast<long long>(v.re),
-                 static_cast<long long>(v.im));
+                 static_cast<long long>(beam.im), static_cast<long long>(v_out.re),
+                 static_cast<long long>(v_out.im));
   }
   // The random sets are sized to stay clear of full scale; a clipped trace would
   // test saturation, not Eq. (3).
   if (peak >= full_scale - 1) {
-    std::fprintf(stderr, "emu_trace: pulse %s reaches full scale (%lld)\n", p.name.c_str(),
+    std::fprintf(stderr, "emu_trace: pulse %s reaches full scale (%lld)\n", pulse.name.c_str(),
                  static_cast<long long>(peak));
     return false;
   }
-  std::printf("emu_trace: pulse %-9s n=%-5u peak=%.3f FS slopes=%s\n", p.name.c_str(), d.n_all(),
+  std::printf("emu_trace: pulse %-9s n=%-5u peak=%.3f FS slopes=%s\n", pulse.name.c_str(), desc.n_all(),
               static_cast<double>(peak) / static_cast<double>(full_scale),
-              (d.fill_slope == 0 && d.flat_slope == 0) ? "zero" : "broken-line");
+              (desc.fill_slope == 0 && desc.flat_slope == 0) ? "zero" : "broken-line");
   return true;
 }
 
@@ -258,9 +258,9 @@ int main(int argc, char** argv) {
   ok &= write_pulse(out, tesla);
   int constant_sets = 0;
   for (int i = 0; i < random_sets; ++i) {
-    Pulse p = random_pulse(i);
-    if (p.desc.fill_slope == 0 && p.desc.flat_slope == 0) ++constant_sets;
-    ok &= write_pulse(out, p);
+    Pulse pulse = random_pulse(i);
+    if (pulse.desc.fill_slope == 0 && pulse.desc.flat_slope == 0) ++constant_sets;
+    ok &= write_pulse(out, pulse);
   }
   std::fclose(out);
   std::printf("emu_trace: %d pulses (%d with constant detuning) -> %s\n", random_sets + 1,

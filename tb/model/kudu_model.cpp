@@ -33,9 +33,9 @@ void check_config(const Config& cfg) {
 }
 
 // Exact complex product, both components before any rounding.
-void cmul(const Cplx& a, const Cplx& b, __int128& re, __int128& im) {
-  re = static_cast<__int128>(a.re) * b.re - static_cast<__int128>(a.im) * b.im;
-  im = static_cast<__int128>(a.re) * b.im + static_cast<__int128>(a.im) * b.re;
+void cmul(const Cplx& lhs, const Cplx& rhs, __int128& re, __int128& im) {
+  re = static_cast<__int128>(lhs.re) * rhs.re - static_cast<__int128>(lhs.im) * rhs.im;
+  im = static_cast<__int128>(lhs.re) * rhs.im + static_cast<__int128>(lhs.im) * rhs.re;
 }
 
 // Round half up by shift, then saturate to width; ORs the clamp into *sat.
@@ -81,88 +81,88 @@ int64_t sign_extend(uint64_t raw, int width) {
 // ---------------------------------------------------------------------------
 // Descriptor, validation, word packing
 // ---------------------------------------------------------------------------
-uint64_t pack_cplx(const Cplx& v) { return lane_bits(v.re) | (lane_bits(v.im) << kLaneW); }
+uint64_t pack_cplx(const Cplx& value) { return lane_bits(value.re) | (lane_bits(value.im) << kLaneW); }
 
 Cplx unpack_cplx(uint64_t word, int width) {
-  Cplx v;
-  v.re = sign_extend(lane(word, 0), width);
-  v.im = sign_extend(lane(word, 1), width);
-  return v;
+  Cplx value;
+  value.re = sign_extend(lane(word, 0), width);
+  value.im = sign_extend(lane(word, 1), width);
+  return value;
 }
 
 Descriptor decode_descriptor(const uint64_t words[16], const Config& cfg) {
-  Descriptor d;
+  Descriptor desc;
   const uint64_t w0 = words[0];
-  d.tag = lane(w0, 0);
-  d.fb_en = (w0 >> 32) & 1;
-  d.ff_en = (w0 >> 33) & 1;
-  d.cap_en = (w0 >> 34) & 1;
-  d.det_emu = (w0 >> 35) & 1;
-  d.emu_ext = (w0 >> 36) & 1;
-  d.fill_len = static_cast<uint32_t>(words[1] & 0xFFFF);
-  d.flat_len = static_cast<uint32_t>((words[1] >> 16) & 0xFFFF);
-  d.decay_len = static_cast<uint32_t>((words[1] >> 32) & 0xFFFF);
-  d.sp_base = lane(words[2], 0);
-  d.gain_base = lane(words[2], 1);
-  d.ff_base = lane(words[3], 0);
-  d.ucap_base = lane(words[3], 1);
-  d.vcap_base = lane(words[4], 0);
-  d.status_base = lane(words[4], 1);
-  d.c = unpack_cplx(words[5], cfg.data_w);
-  d.d = unpack_cplx(words[6], cfg.data_w);
-  d.u0 = unpack_cplx(words[7], cfg.data_w);
-  d.f = unpack_cplx(words[8], kLaneW);
-  d.w_half_t = sign_extend(lane(words[9], 0), kLaneW);
-  d.detune_start = sign_extend(lane(words[9], 1), kLaneW);
-  d.fill_slope = sign_extend(lane(words[10], 0), kLaneW);
-  d.flat_slope = sign_extend(lane(words[10], 1), kLaneW);
-  d.ub = unpack_cplx(words[11], cfg.data_w);
-  d.ub_start = static_cast<uint32_t>(words[12] & 0xFFFF);
-  d.ub_len = static_cast<uint32_t>((words[12] >> 16) & 0xFFFF);
-  return d;
+  desc.tag = lane(w0, 0);
+  desc.fb_en = (w0 >> 32) & 1;
+  desc.ff_en = (w0 >> 33) & 1;
+  desc.cap_en = (w0 >> 34) & 1;
+  desc.det_emu = (w0 >> 35) & 1;
+  desc.emu_ext = (w0 >> 36) & 1;
+  desc.fill_len = static_cast<uint32_t>(words[1] & 0xFFFF);
+  desc.flat_len = static_cast<uint32_t>((words[1] >> 16) & 0xFFFF);
+  desc.decay_len = static_cast<uint32_t>((words[1] >> 32) & 0xFFFF);
+  desc.sp_base = lane(words[2], 0);
+  desc.gain_base = lane(words[2], 1);
+  desc.ff_base = lane(words[3], 0);
+  desc.ucap_base = lane(words[3], 1);
+  desc.vcap_base = lane(words[4], 0);
+  desc.status_base = lane(words[4], 1);
+  desc.c = unpack_cplx(words[5], cfg.data_w);
+  desc.d = unpack_cplx(words[6], cfg.data_w);
+  desc.u0 = unpack_cplx(words[7], cfg.data_w);
+  desc.f = unpack_cplx(words[8], kLaneW);
+  desc.w_half_t = sign_extend(lane(words[9], 0), kLaneW);
+  desc.detune_start = sign_extend(lane(words[9], 1), kLaneW);
+  desc.fill_slope = sign_extend(lane(words[10], 0), kLaneW);
+  desc.flat_slope = sign_extend(lane(words[10], 1), kLaneW);
+  desc.ub = unpack_cplx(words[11], cfg.data_w);
+  desc.ub_start = static_cast<uint32_t>(words[12] & 0xFFFF);
+  desc.ub_len = static_cast<uint32_t>((words[12] >> 16) & 0xFFFF);
+  return desc;
 }
 
-void encode_descriptor(const Descriptor& d, uint64_t words[16]) {
+void encode_descriptor(const Descriptor& desc, uint64_t words[16]) {
   for (int w = 0; w < 16; ++w) words[w] = 0;
-  words[0] = static_cast<uint64_t>(d.tag) | (static_cast<uint64_t>(d.fb_en) << 32) |
-             (static_cast<uint64_t>(d.ff_en) << 33) | (static_cast<uint64_t>(d.cap_en) << 34) |
-             (static_cast<uint64_t>(d.det_emu) << 35) | (static_cast<uint64_t>(d.emu_ext) << 36);
-  words[1] = (static_cast<uint64_t>(d.fill_len & 0xFFFF)) |
-             (static_cast<uint64_t>(d.flat_len & 0xFFFF) << 16) |
-             (static_cast<uint64_t>(d.decay_len & 0xFFFF) << 32);
-  words[2] = static_cast<uint64_t>(d.sp_base) | (static_cast<uint64_t>(d.gain_base) << 32);
-  words[3] = static_cast<uint64_t>(d.ff_base) | (static_cast<uint64_t>(d.ucap_base) << 32);
-  words[4] = static_cast<uint64_t>(d.vcap_base) | (static_cast<uint64_t>(d.status_base) << 32);
-  words[5] = pack_cplx(d.c);
-  words[6] = pack_cplx(d.d);
-  words[7] = pack_cplx(d.u0);
-  words[8] = pack_cplx(d.f);
-  words[9] = lane_bits(d.w_half_t) | (lane_bits(d.detune_start) << kLaneW);
-  words[10] = lane_bits(d.fill_slope) | (lane_bits(d.flat_slope) << kLaneW);
-  words[11] = pack_cplx(d.ub);
-  words[12] = static_cast<uint64_t>(d.ub_start & 0xFFFF) |
-              (static_cast<uint64_t>(d.ub_len & 0xFFFF) << 16);
-  words[15] = static_cast<uint64_t>(d.tag);
+  words[0] = static_cast<uint64_t>(desc.tag) | (static_cast<uint64_t>(desc.fb_en) << 32) |
+             (static_cast<uint64_t>(desc.ff_en) << 33) | (static_cast<uint64_t>(desc.cap_en) << 34) |
+             (static_cast<uint64_t>(desc.det_emu) << 35) | (static_cast<uint64_t>(desc.emu_ext) << 36);
+  words[1] = (static_cast<uint64_t>(desc.fill_len & 0xFFFF)) |
+             (static_cast<uint64_t>(desc.flat_len & 0xFFFF) << 16) |
+             (static_cast<uint64_t>(desc.decay_len & 0xFFFF) << 32);
+  words[2] = static_cast<uint64_t>(desc.sp_base) | (static_cast<uint64_t>(desc.gain_base) << 32);
+  words[3] = static_cast<uint64_t>(desc.ff_base) | (static_cast<uint64_t>(desc.ucap_base) << 32);
+  words[4] = static_cast<uint64_t>(desc.vcap_base) | (static_cast<uint64_t>(desc.status_base) << 32);
+  words[5] = pack_cplx(desc.c);
+  words[6] = pack_cplx(desc.d);
+  words[7] = pack_cplx(desc.u0);
+  words[8] = pack_cplx(desc.f);
+  words[9] = lane_bits(desc.w_half_t) | (lane_bits(desc.detune_start) << kLaneW);
+  words[10] = lane_bits(desc.fill_slope) | (lane_bits(desc.flat_slope) << kLaneW);
+  words[11] = pack_cplx(desc.ub);
+  words[12] = static_cast<uint64_t>(desc.ub_start & 0xFFFF) |
+              (static_cast<uint64_t>(desc.ub_len & 0xFFFF) << 16);
+  words[15] = static_cast<uint64_t>(desc.tag);
 }
 
-FetchResult validate_descriptor(const Descriptor& d, int max_samples, int axi_aw) {
-  FetchResult r;
-  const uint64_t n_tab = d.n_tab();
-  const uint64_t n_all = d.n_all();
+FetchResult validate_descriptor(const Descriptor& desc, int max_samples, int axi_aw) {
+  FetchResult result;
+  const uint64_t n_tab = desc.n_tab();
+  const uint64_t n_all = desc.n_all();
   const uint64_t space = static_cast<uint64_t>(1) << axi_aw;
-  r.len_err = n_all == 0 || n_all > static_cast<uint64_t>(max_samples);
+  result.len_err = n_all == 0 || n_all > static_cast<uint64_t>(max_samples);
   // A buffer is bad when its base is misaligned or its last byte sits at or above
   // 2^AXI_AW, i.e. its exclusive end base + bytes lies beyond 2^AXI_AW.
   auto bad = [space](uint32_t base, uint64_t align, uint64_t bytes) {
     return (base % align) != 0 || static_cast<uint64_t>(base) + bytes > space;
   };
   bool align = false;
-  if (d.fb_en) align |= bad(d.sp_base, 8, 8 * n_tab) || bad(d.gain_base, 8, 8 * n_tab);
-  if (d.ff_en) align |= bad(d.ff_base, 8, 8 * n_tab);
-  if (d.cap_en) align |= bad(d.ucap_base, 8, 8 * n_all) || bad(d.vcap_base, 8, 8 * n_all);
-  r.status_ok = !bad(d.status_base, 16, 16);
-  r.align_err = align || !r.status_ok;
-  return r;
+  if (desc.fb_en) align |= bad(desc.sp_base, 8, 8 * n_tab) || bad(desc.gain_base, 8, 8 * n_tab);
+  if (desc.ff_en) align |= bad(desc.ff_base, 8, 8 * n_tab);
+  if (desc.cap_en) align |= bad(desc.ucap_base, 8, 8 * n_all) || bad(desc.vcap_base, 8, 8 * n_all);
+  result.status_ok = !bad(desc.status_base, 16, 16);
+  result.align_err = align || !result.status_ok;
+  return result;
 }
 
 // ---------------------------------------------------------------------------
@@ -181,28 +181,28 @@ Detector::Detector(const Config& cfg) : cfg_(cfg) { check_config(cfg); }
 
 void Detector::reset() { prev_ = 0; }
 
-Cplx Detector::step(int64_t x, int phase) {
-  const int n = cfg_.data_w;
+Cplx Detector::step(int64_t if_sample, int phase) {
+  const int data_w = cfg_.data_w;
   Cplx iq;
   switch (phase & 3) {
     case 0:
-      iq.re = x;
+      iq.re = if_sample;
       iq.im = prev_;
       break;
     case 1:
       iq.re = prev_;
-      iq.im = neg_sat(x, n);
+      iq.im = neg_sat(if_sample, data_w);
       break;
     case 2:
-      iq.re = neg_sat(x, n);
-      iq.im = neg_sat(prev_, n);
+      iq.re = neg_sat(if_sample, data_w);
+      iq.im = neg_sat(prev_, data_w);
       break;
     default:
-      iq.re = neg_sat(prev_, n);
-      iq.im = x;
+      iq.re = neg_sat(prev_, data_w);
+      iq.im = if_sample;
       break;
   }
-  prev_ = x;
+  prev_ = if_sample;
   return iq;
 }
 
@@ -211,37 +211,37 @@ Cplx Detector::step(int64_t x, int phase) {
 // ---------------------------------------------------------------------------
 CtrlResult controller(const Config& cfg, const Descriptor& active, const TableEntry& entry,
                       const Cplx& iq) {
-  const int n = cfg.data_w;
-  CtrlResult r;
+  const int data_w = cfg.data_w;
+  CtrlResult result;
   bool sat = false;
   __int128 re = 0;
   __int128 im = 0;
 
   cmul(active.c, iq, re, im);
-  r.y.re = round_sat(re, n - kCalFracLoss, n, &sat);
-  r.y.im = round_sat(im, n - kCalFracLoss, n, &sat);
+  result.y.re = round_sat(re, data_w - kCalFracLoss, data_w, &sat);
+  result.y.im = round_sat(im, data_w - kCalFracLoss, data_w, &sat);
 
   if (active.fb_en) {
-    r.e.re = saturate(static_cast<__int128>(entry.sp.re) - r.y.re, n, &sat);
-    r.e.im = saturate(static_cast<__int128>(entry.sp.im) - r.y.im, n, &sat);
+    result.e.re = saturate(static_cast<__int128>(entry.sp.re) - result.y.re, data_w, &sat);
+    result.e.im = saturate(static_cast<__int128>(entry.sp.im) - result.y.im, data_w, &sat);
   }
 
   // g is exact at N + 10 bits: |GAIN·e| stays below 512, so it is never clamped.
-  cmul(entry.gain, r.e, re, im);
-  const __int128 g_re = round_half_up(re, n - kGainFracLoss);
-  const __int128 g_im = round_half_up(im, n - kGainFracLoss);
+  cmul(entry.gain, result.e, re, im);
+  const __int128 g_re = round_half_up(re, data_w - kGainFracLoss);
+  const __int128 g_im = round_half_up(im, data_w - kGainFracLoss);
   const Cplx ff = active.ff_en ? entry.ff : Cplx{};
-  r.w.re = saturate(g_re + ff.re, n, &sat);
-  r.w.im = saturate(g_im + ff.im, n, &sat);
+  result.w.re = saturate(g_re + ff.re, data_w, &sat);
+  result.w.im = saturate(g_im + ff.im, data_w, &sat);
 
-  cmul(active.d, r.w, re, im);
-  const __int128 z_re = round_half_up(re, n - kCalFracLoss);
-  const __int128 z_im = round_half_up(im, n - kCalFracLoss);
-  r.u.re = saturate(z_re + active.u0.re, n, &sat);
-  r.u.im = saturate(z_im + active.u0.im, n, &sat);
+  cmul(active.d, result.w, re, im);
+  const __int128 z_re = round_half_up(re, data_w - kCalFracLoss);
+  const __int128 z_im = round_half_up(im, data_w - kCalFracLoss);
+  result.u.re = saturate(z_re + active.u0.re, data_w, &sat);
+  result.u.im = saturate(z_im + active.u0.im, data_w, &sat);
 
-  r.sat = sat;
-  return r;
+  result.sat = sat;
+  return result;
 }
 
 // ---------------------------------------------------------------------------
@@ -273,34 +273,34 @@ void Emulator::reset() { state_ = Cplx{}; }
 
 void Emulator::update(const Descriptor& active, int64_t dw, const Cplx& drive, const Cplx& beam,
                       bool clear_first) {
-  const int n = cfg_.data_w;
+  const int data_w = cfg_.data_w;
   const int sf = cfg_.state_w - kStateInt;
-  const int in_shift = sf - n + 1;  // F·e has LSB 2^-(34+N-1); the sums have 2^-(34+SF)
-  const Cplx v = clear_first ? Cplx{} : state_;
-  const __int128 a = active.w_half_t;
-  const __int128 d = dw;
+  const int in_shift = sf - data_w + 1;  // F·e has LSB 2^-(34+N-1); the sums have 2^-(34+SF)
+  const Cplx v_prev = clear_first ? Cplx{} : state_;
+  const __int128 w_half_t = active.w_half_t;
+  const __int128 detune = dw;
   const __int128 fr = active.f.re;
   const __int128 fi = active.f.im;
   const __int128 er = static_cast<__int128>(drive.re) - beam.re;
   const __int128 ei = static_cast<__int128>(drive.im) - beam.im;
-  const __int128 vr = v.re;
-  const __int128 vi = v.im;
+  const __int128 vr = v_prev.re;
+  const __int128 vi = v_prev.im;
   const __int128 one = static_cast<__int128>(1) << kEFrac;
   const __int128 scale = static_cast<__int128>(1) << in_shift;
 
-  const __int128 sum_re = vr * one - a * vr - d * vi + (fr * er - fi * ei) * scale;
-  const __int128 sum_im = vi * one - a * vi + d * vr + (fr * ei + fi * er) * scale;
+  const __int128 sum_re = vr * one - w_half_t * vr - detune * vi + (fr * er - fi * ei) * scale;
+  const __int128 sum_im = vi * one - w_half_t * vi + detune * vr + (fr * ei + fi * er) * scale;
   state_.re = round_sat(sum_re, kEFrac, cfg_.state_w, nullptr);
   state_.im = round_sat(sum_im, kEFrac, cfg_.state_w, nullptr);
 }
 
 Cplx Emulator::out() const {
-  const int n = cfg_.data_w;
-  const int shift = cfg_.state_w - kStateInt - n + 1;
-  Cplx o;
-  o.re = round_sat(state_.re, shift, n, nullptr);
-  o.im = round_sat(state_.im, shift, n, nullptr);
-  return o;
+  const int data_w = cfg_.data_w;
+  const int shift = cfg_.state_w - kStateInt - data_w + 1;
+  Cplx rounded;
+  rounded.re = round_sat(state_.re, shift, data_w, nullptr);
+  rounded.im = round_sat(state_.im, shift, data_w, nullptr);
+  return rounded;
 }
 
 // ---------------------------------------------------------------------------
@@ -342,10 +342,10 @@ bool Model::pulse_running() const {
   return abort_index_ < 0 || next < abort_index_;
 }
 
-void Model::arm_pulse(const Descriptor& d, const std::vector<TableEntry>& tables,
+void Model::arm_pulse(const Descriptor& desc, const std::vector<TableEntry>& tables,
                       int ticks_until_first) {
   if (pulse_running()) throw std::logic_error("kudu model: arm_pulse while a pulse is running");
-  pending_ = d;
+  pending_ = desc;
   tables_ = tables;
   armed_ = true;
   ticks_to_first_ = ticks_until_first < 1 ? 1 : ticks_until_first;
@@ -354,14 +354,14 @@ void Model::arm_pulse(const Descriptor& d, const std::vector<TableEntry>& tables
   sat_count_ = 0;
 }
 
-void Model::abort_from(int k) {
+void Model::abort_from(int sample) {
   if (!armed_ && index_ < 0) return;
-  const int from = k < 0 ? 0 : k;
+  const int from = sample < 0 ? 0 : sample;
   if (abort_index_ < 0 || from < abort_index_) abort_index_ = from;
 }
 
 TickOut Model::tick(const TickIn& in) {
-  const int n = cfg_.data_w;
+  const int data_w = cfg_.data_w;
   TickOut out;
   out.phase = phase_;
   phase_ = (phase_ + 1) & 3;
@@ -380,25 +380,25 @@ TickOut Model::tick(const TickIn& in) {
     if (index_ >= static_cast<int>(pending_.n_all())) index_ = -1;
   }
 
-  const int k = index_;
-  const bool in_pulse = k >= 0;
+  const int sample = index_;
+  const bool in_pulse = sample >= 0;
   if (in_pulse) {
     const int fill = static_cast<int>(pending_.fill_len);
     const int n_tab = static_cast<int>(pending_.n_tab());
-    out.role = k < fill ? Role::Fill : (k < n_tab ? Role::Flattop : Role::Decay);
-    out.index = k;
-    out.aborted = abort_index_ >= 0 && k >= abort_index_;
+    out.role = sample < fill ? Role::Fill : (sample < n_tab ? Role::Flattop : Role::Decay);
+    out.index = sample;
+    out.aborted = abort_index_ >= 0 && sample >= abort_index_;
   }
   const bool active = in_pulse && !out.aborted;
   const bool table_sample = out.role == Role::Fill || out.role == Role::Flattop;
   out.drive_en = active && table_sample;
 
   // IF mux and detector run at every tick, in and between pulses.
-  out.x = active_.det_emu ? emu_if_ : sign_extend(static_cast<uint64_t>(in.adc), n);
+  out.x = active_.det_emu ? emu_if_ : sign_extend(static_cast<uint64_t>(in.adc), data_w);
   out.iq = detector_.step(out.x, out.phase);
 
   TableEntry entry;
-  if (out.drive_en && k < static_cast<int>(tables_.size())) entry = tables_[k];
+  if (out.drive_en && sample < static_cast<int>(tables_.size())) entry = tables_[sample];
   out.ctrl = controller(cfg_, active_, entry, out.iq);
   out.dac = out.drive_en ? out.ctrl.u : Cplx{};
   out.sat_counted = out.drive_en && out.ctrl.sat;
@@ -412,19 +412,19 @@ TickOut Model::tick(const TickIn& in) {
 
   if (out.drive_en) {
     if (active_.emu_ext) {
-      out.emu_drive.re = sign_extend(static_cast<uint64_t>(in.ext.re), n);
-      out.emu_drive.im = sign_extend(static_cast<uint64_t>(in.ext.im), n);
+      out.emu_drive.re = sign_extend(static_cast<uint64_t>(in.ext.re), data_w);
+      out.emu_drive.im = sign_extend(static_cast<uint64_t>(in.ext.im), data_w);
     } else {
       out.emu_drive = out.dac;
     }
   }
   const int64_t ub_start = active_.ub_start;
   const int64_t ub_end = ub_start + active_.ub_len;
-  if (active && k >= ub_start && k < ub_end) out.emu_beam = active_.ub;
+  if (active && sample >= ub_start && sample < ub_end) out.emu_beam = active_.ub;
 
   // Detuning: start value at the first sample, a step by the sample's own phase
   // after it, held in decay, between pulses and for suppressed samples.
-  const bool first = active && k == 0;
+  const bool first = active && sample == 0;
   if (first) {
     detuning_.first(active_);
   } else if (active) {

@@ -37,8 +37,8 @@ void check(bool condition, const std::string& what) {
   }
 }
 
-std::string str(const Cplx& v) {
-  return "(" + std::to_string(v.re) + ", " + std::to_string(v.im) + ")";
+std::string str(const Cplx& value) {
+  return "(" + std::to_string(value.re) + ", " + std::to_string(value.im) + ")";
 }
 
 void check_eq(const Cplx& got, const Cplx& want, const std::string& what) {
@@ -59,20 +59,20 @@ bool watchdog() {
   return true;
 }
 
-double magnitude(const Cplx& v) { return std::hypot(static_cast<double>(v.re), static_cast<double>(v.im)); }
+double magnitude(const Cplx& value) { return std::hypot(static_cast<double>(value.re), static_cast<double>(value.im)); }
 
 kudu::Descriptor tesla_desc(double f_scale, double f_phase) {
-  kudu::Descriptor d;
-  d.w_half_t = kTeslaWHalfT;
-  const double a = static_cast<double>(kTeslaWHalfT) / kEScale;
-  d.f.re = std::llround(f_scale * a * std::cos(f_phase) * kEScale);
-  d.f.im = std::llround(f_scale * a * std::sin(f_phase) * kEScale);
-  return d;
+  kudu::Descriptor desc;
+  desc.w_half_t = kTeslaWHalfT;
+  const double w_half_t = static_cast<double>(kTeslaWHalfT) / kEScale;
+  desc.f.re = std::llround(f_scale * w_half_t * std::cos(f_phase) * kEScale);
+  desc.f.im = std::llround(f_scale * w_half_t * std::sin(f_phase) * kEScale);
+  return desc;
 }
 
 // Fills the emulator with constant drive for fill_len samples, zero detuning.
-void fill(kudu::Emulator& emu, const kudu::Descriptor& d, const Cplx& drive, int fill_len) {
-  for (int k = 0; k < fill_len && watchdog(); ++k) emu.update(d, 0, drive, Cplx{}, k == 0);
+void fill(kudu::Emulator& emu, const kudu::Descriptor& desc, const Cplx& drive, int fill_len) {
+  for (int k = 0; k < fill_len && watchdog(); ++k) emu.update(desc, 0, drive, Cplx{}, k == 0);
 }
 
 // ---------------------------------------------------------------------------
@@ -87,7 +87,7 @@ void fill(kudu::Emulator& emu, const kudu::Descriptor& d, const Cplx& drive, int
 // gap to exp() is measured and held to its analytic bound.
 void test_decay() {
   const kudu::Config cfg{kDataW, 32};
-  const double a = static_cast<double>(kTeslaWHalfT) / kEScale;
+  const double w_half_t = static_cast<double>(kTeslaWHalfT) / kEScale;
   const double state_per_lsb = 8192.0;  // 2^(SF - N + 1) at STATE_W = 32
   struct Case {
     const char* name;
@@ -95,36 +95,36 @@ void test_decay() {
     bool check_exp;
   };
   const Case cases[] = {{"full", 96000, false}, {"low", 1000, true}};
-  for (const Case& c : cases) {
+  for (const Case& test_case : cases) {
     kudu::Emulator emu(cfg);
     emu.reset();
-    const kudu::Descriptor d = tesla_desc(1.0, 0.7);
-    fill(emu, d, Cplx{c.drive, -c.drive / 3}, 4000);
+    const kudu::Descriptor desc = tesla_desc(1.0, 0.7);
+    fill(emu, desc, Cplx{test_case.drive, -test_case.drive / 3}, 4000);
     const int decay_len = 12000;
     double v0 = 0.0;
     double worst_discrete = 0.0;
     double worst_exp = 0.0;
     double last_mag = 0.0;
     for (int k = 0; k < decay_len && watchdog(); ++k) {
-      emu.update(d, 0, Cplx{}, Cplx{}, false);
+      emu.update(desc, 0, Cplx{}, Cplx{}, false);
       if (k == 0) v0 = magnitude(emu.state()) / state_per_lsb;
       const double mag = magnitude(emu.out());
-      worst_discrete = std::fmax(worst_discrete, std::fabs(mag - v0 * std::pow(1.0 - a, k)));
-      worst_exp = std::fmax(worst_exp, std::fabs(mag - v0 * std::exp(-a * k)));
+      worst_discrete = std::fmax(worst_discrete, std::fabs(mag - v0 * std::pow(1.0 - w_half_t, k)));
+      worst_exp = std::fmax(worst_exp, std::fabs(mag - v0 * std::exp(-w_half_t * k)));
       last_mag = mag;
     }
-    const double gap_bound = v0 * a / (2.0 * std::exp(1.0));
+    const double gap_bound = v0 * w_half_t / (2.0 * std::exp(1.0));
     std::printf("MEASURED decay_%s v0_lsb=%.1f worst_vs_eq3_lsb=%.3f worst_vs_exp_lsb=%.3f "
                 "first_order_gap_bound_lsb=%.3f end_lsb=%.3f\n",
-                c.name, v0, worst_discrete, worst_exp, gap_bound, last_mag);
-    check(v0 > 100.0, std::string("decay ") + c.name + ": filled state is not trivially small");
-    check(worst_discrete <= 1.0, std::string("decay ") + c.name + ": within 1 LSB of Eq. (3)");
+                test_case.name, v0, worst_discrete, worst_exp, gap_bound, last_mag);
+    check(v0 > 100.0, std::string("decay ") + test_case.name + ": filled state is not trivially small");
+    check(worst_discrete <= 1.0, std::string("decay ") + test_case.name + ": within 1 LSB of Eq. (3)");
     check(worst_exp <= gap_bound + 1.0,
-          std::string("decay ") + c.name + ": exp() gap within its first-order bound + 1 LSB");
-    if (c.check_exp) {
-      check(worst_exp <= 1.0, std::string("decay ") + c.name + ": within 1 LSB of exp(-w k T)");
+          std::string("decay ") + test_case.name + ": exp() gap within its first-order bound + 1 LSB");
+    if (test_case.check_exp) {
+      check(worst_exp <= 1.0, std::string("decay ") + test_case.name + ": within 1 LSB of exp(-w k T)");
     }
-    check(last_mag <= 1.0, std::string("decay ") + c.name + ": decays below 1 LSB");
+    check(last_mag <= 1.0, std::string("decay ") + test_case.name + ": decays below 1 LSB");
   }
 }
 
@@ -135,13 +135,13 @@ double stall_level(int state_w) {
   const kudu::Config cfg{kDataW, state_w};
   kudu::Emulator emu(cfg);
   emu.reset();
-  const kudu::Descriptor d = tesla_desc(1.0, 0.0);  // real F, real drive: v stays on the I axis
-  fill(emu, d, Cplx{90000, 0}, 4000);
+  const kudu::Descriptor desc = tesla_desc(1.0, 0.0);  // real F, real drive: v stays on the I axis
+  fill(emu, desc, Cplx{90000, 0}, 4000);
   Cplx previous = emu.state();
   int unchanged = 0;
   const int settle = 3000;
   for (int k = 0; k < 60000 && unchanged < settle && watchdog(); ++k) {
-    emu.update(d, 0, Cplx{}, Cplx{}, false);
+    emu.update(desc, 0, Cplx{}, Cplx{}, false);
     unchanged = emu.state() == previous ? unchanged + 1 : 0;
     previous = emu.state();
   }
@@ -150,8 +150,8 @@ double stall_level(int state_w) {
 }
 
 void test_decay_stall() {
-  const double a = static_cast<double>(kTeslaWHalfT) / kEScale;
-  const double expected = 0.5 / a;
+  const double w_half_t = static_cast<double>(kTeslaWHalfT) / kEScale;
+  const double expected = 0.5 / w_half_t;
   const double level19 = stall_level(19);
   const double level32 = stall_level(32);
   std::printf("MEASURED decay_stall_lsb state_w=19 %.1f\n", level19);
@@ -170,9 +170,9 @@ int sign(int64_t value) { return (value > 0) - (value < 0); }
 
 void test_gain_saturation() {
   const kudu::Config cfg{kDataW, 32};
-  kudu::Descriptor d;
-  d.fb_en = true;
-  d.c = Cplx{kOneQ3, 0};
+  kudu::Descriptor desc;
+  desc.fb_en = true;
+  desc.c = Cplx{kOneQ3, 0};
   struct Case {
     const char* name;
     Cplx gain;
@@ -183,8 +183,8 @@ void test_gain_saturation() {
                         {"gain-250", {-128000, 0}, kOneQ3},
                         {"gain+250,D=-1", {128000, 0}, -kOneQ3},
                         {"gain250@60deg", {64000, 110851}, kOneQ3}};
-  for (const Case& c : cases) {
-    d.d = Cplx{c.d_re, 0};
+  for (const Case& test_case : cases) {
+    desc.d = Cplx{test_case.d_re, 0};
     int wraps = 0;
     int clipped = 0;
     int sat_missing = 0;
@@ -192,46 +192,46 @@ void test_gain_saturation() {
     for (int64_t sp = kMin18; sp <= kMax18; sp += 37) {
       kudu::TableEntry entry;
       entry.sp = Cplx{sp, 0};
-      entry.gain = c.gain;
+      entry.gain = test_case.gain;
       // The detector reads zero, so the error is the set-point itself.
-      const kudu::CtrlResult r = kudu::controller(cfg, d, entry, Cplx{0, 0});
+      const kudu::CtrlResult result = kudu::controller(cfg, desc, entry, Cplx{0, 0});
       // Spec: g = round(GAIN·e, 9); w = sat(g); u = sat(round(D·w, 15)) with D = +-1.
-      const int64_t g_re = (c.gain.re * sp + 256) >> 9;
-      const int64_t g_im = (c.gain.im * sp + 256) >> 9;
+      const int64_t g_re = (test_case.gain.re * sp + 256) >> 9;
+      const int64_t g_im = (test_case.gain.im * sp + 256) >> 9;
       const int64_t w_re = clamp18(g_re);
       const int64_t w_im = clamp18(g_im);
-      const int64_t u_re = clamp18(c.d_re > 0 ? w_re : -w_re);
-      const int64_t u_im = clamp18(c.d_re > 0 ? w_im : -w_im);
-      if (r.u != Cplx{u_re, u_im}) ++wrong_value;
+      const int64_t u_re = clamp18(test_case.d_re > 0 ? w_re : -w_re);
+      const int64_t u_im = clamp18(test_case.d_re > 0 ? w_im : -w_im);
+      if (result.u != Cplx{u_re, u_im}) ++wrong_value;
       // Never wraps: the drive has the sign of D·GAIN·e in each component.
-      const int want_sign_re = sign(g_re) * sign(c.d_re);
-      const int want_sign_im = sign(g_im) * sign(c.d_re);
-      if (sign(r.u.re) != want_sign_re || sign(r.u.im) != want_sign_im) ++wraps;
+      const int want_sign_re = sign(g_re) * sign(test_case.d_re);
+      const int want_sign_im = sign(g_im) * sign(test_case.d_re);
+      if (sign(result.u.re) != want_sign_re || sign(result.u.im) != want_sign_im) ++wraps;
       const bool beyond = g_re > kMax18 || g_re < kMin18 || g_im > kMax18 || g_im < kMin18;
       if (beyond) {
         ++clipped;
         // Full scale is |u| >= 2^17 - 1: D = -1 maps w = 2^17 - 1 onto -(2^17 - 1).
-        const bool full_re = g_re > kMax18 || g_re < kMin18 ? (r.u.re >= kMax18 || r.u.re <= -kMax18) : true;
-        const bool full_im = g_im > kMax18 || g_im < kMin18 ? (r.u.im >= kMax18 || r.u.im <= -kMax18) : true;
-        if (!full_re || !full_im || !r.sat) ++sat_missing;
+        const bool full_re = g_re > kMax18 || g_re < kMin18 ? (result.u.re >= kMax18 || result.u.re <= -kMax18) : true;
+        const bool full_im = g_im > kMax18 || g_im < kMin18 ? (result.u.im >= kMax18 || result.u.im <= -kMax18) : true;
+        if (!full_re || !full_im || !result.sat) ++sat_missing;
       }
       // Above 1/250 of full scale the real-GAIN cases must clip.
-      if (c.gain.im == 0 && (sp > 600 || sp < -600) && !beyond) ++sat_missing;
+      if (test_case.gain.im == 0 && (sp > 600 || sp < -600) && !beyond) ++sat_missing;
     }
-    std::printf("MEASURED gain_saturation %s clipped_points=%d wraps=%d\n", c.name, clipped, wraps);
-    check(clipped > 1000, std::string(c.name) + ": the sweep reaches saturation");
-    check(wraps == 0, std::string(c.name) + ": drive never wraps");
-    check(sat_missing == 0, std::string(c.name) + ": clipped drive at full scale with sat flag");
-    check(wrong_value == 0, std::string(c.name) + ": drive equals the spec's integer result");
+    std::printf("MEASURED gain_saturation %s clipped_points=%d wraps=%d\n", test_case.name, clipped, wraps);
+    check(clipped > 1000, std::string(test_case.name) + ": the sweep reaches saturation");
+    check(wraps == 0, std::string(test_case.name) + ": drive never wraps");
+    check(sat_missing == 0, std::string(test_case.name) + ": clipped drive at full scale with sat flag");
+    check(wrong_value == 0, std::string(test_case.name) + ": drive equals the spec's integer result");
   }
   // Full-scale error of both signs at GAIN = 250: exact full-scale drive.
-  d.d = Cplx{kOneQ3, 0};
+  desc.d = Cplx{kOneQ3, 0};
   kudu::TableEntry entry;
   entry.gain = Cplx{128000, 0};
   entry.sp = Cplx{kMax18, kMin18};
-  kudu::CtrlResult r = kudu::controller(cfg, d, entry, Cplx{0, 0});
-  check_eq(r.u, Cplx{kMax18, kMin18}, "gain 250 at +-full-scale error");
-  check(r.sat, "gain 250 at full-scale error sets sat");
+  kudu::CtrlResult result = kudu::controller(cfg, desc, entry, Cplx{0, 0});
+  check_eq(result.u, Cplx{kMax18, kMin18}, "gain 250 at +-full-scale error");
+  check(result.sat, "gain 250 at full-scale error sets sat");
 }
 
 // ---------------------------------------------------------------------------
@@ -239,82 +239,82 @@ void test_gain_saturation() {
 // ---------------------------------------------------------------------------
 void test_corners() {
   const kudu::Config cfg{kDataW, 32};
-  kudu::Descriptor d;
+  kudu::Descriptor desc;
   kudu::TableEntry none;
 
   // y: C = -4, x = -1: (-131072)(-131072) = 2^34, round by 15 -> 2^19 -> 131071.
-  d.c = Cplx{kMin18, 0};
-  kudu::CtrlResult r = kudu::controller(cfg, d, none, Cplx{kMin18, 0});
-  check_eq(r.y, Cplx{kMax18, 0}, "y clips high");
-  check(r.sat, "y clip sets sat");
+  desc.c = Cplx{kMin18, 0};
+  kudu::CtrlResult result = kudu::controller(cfg, desc, none, Cplx{kMin18, 0});
+  check_eq(result.y, Cplx{kMax18, 0}, "y clips high");
+  check(result.sat, "y clip sets sat");
   // y: C = -4, x = 131071: -17179738112 -> -524284 -> -131072.
-  r = kudu::controller(cfg, d, none, Cplx{kMax18, 0});
-  check_eq(r.y, Cplx{kMin18, 0}, "y clips low");
+  result = kudu::controller(cfg, desc, none, Cplx{kMax18, 0});
+  check_eq(result.y, Cplx{kMin18, 0}, "y clips low");
   // y in range at C = 1: no saturation, exact copy.
-  d.c = Cplx{kOneQ3, 0};
-  r = kudu::controller(cfg, d, none, Cplx{kMin18, kMax18});
-  check_eq(r.y, Cplx{kMin18, kMax18}, "y at C = 1 passes full scale");
-  check(!r.sat, "y at C = 1 does not saturate");
+  desc.c = Cplx{kOneQ3, 0};
+  result = kudu::controller(cfg, desc, none, Cplx{kMin18, kMax18});
+  check_eq(result.y, Cplx{kMin18, kMax18}, "y at C = 1 passes full scale");
+  check(!result.sat, "y at C = 1 does not saturate");
   // Round half up: C = 2^-15, x = (16384, -16384): 16384/32768 = 0.5 -> 1; -0.5 -> 0.
-  d.c = Cplx{1, 0};
-  r = kudu::controller(cfg, d, none, Cplx{16384, -16384});
-  check_eq(r.y, Cplx{1, 0}, "y rounds half up");
+  desc.c = Cplx{1, 0};
+  result = kudu::controller(cfg, desc, none, Cplx{16384, -16384});
+  check_eq(result.y, Cplx{1, 0}, "y rounds half up");
   // Complex product: C = (0, 1.0), x = (1000, 2000): y = (-2000, 1000).
-  d.c = Cplx{0, kOneQ3};
-  r = kudu::controller(cfg, d, none, Cplx{1000, 2000});
-  check_eq(r.y, Cplx{-2000, 1000}, "y complex product");
+  desc.c = Cplx{0, kOneQ3};
+  result = kudu::controller(cfg, desc, none, Cplx{1000, 2000});
+  check_eq(result.y, Cplx{-2000, 1000}, "y complex product");
 
   // e: SP = (-131072, 131071), y = (1, -1): SP - y = (-131073, 131072) clips.
-  d.c = Cplx{kOneQ3, 0};
-  d.fb_en = true;
+  desc.c = Cplx{kOneQ3, 0};
+  desc.fb_en = true;
   kudu::TableEntry entry;
   entry.sp = Cplx{kMin18, kMax18};
-  r = kudu::controller(cfg, d, entry, Cplx{1, -1});
-  check_eq(r.e, Cplx{kMin18, kMax18}, "e clips");
-  check_eq(r.u, Cplx{0, 0}, "e clip with GAIN 0 gives u = 0");
-  check(r.sat, "e clip sets sat");
+  result = kudu::controller(cfg, desc, entry, Cplx{1, -1});
+  check_eq(result.e, Cplx{kMin18, kMax18}, "e clips");
+  check_eq(result.u, Cplx{0, 0}, "e clip with GAIN 0 gives u = 0");
+  check(result.sat, "e clip sets sat");
   // e is zero with feedback off whatever the set-point.
-  d.fb_en = false;
-  r = kudu::controller(cfg, d, entry, Cplx{1, -1});
-  check_eq(r.e, Cplx{0, 0}, "e zero with fb_en clear");
-  check(!r.sat, "no sat with fb_en clear and y in range");
+  desc.fb_en = false;
+  result = kudu::controller(cfg, desc, entry, Cplx{1, -1});
+  check_eq(result.e, Cplx{0, 0}, "e zero with fb_en clear");
+  check(!result.sat, "no sat with fb_en clear and y in range");
 
   // w: GAIN = 1, e = (98304, -98304), FF = same: g + FF = (196608, -196608) clips.
-  d.fb_en = true;
-  d.ff_en = true;
-  d.d = Cplx{kOneQ3, 0};
+  desc.fb_en = true;
+  desc.ff_en = true;
+  desc.d = Cplx{kOneQ3, 0};
   entry.sp = Cplx{98304, -98304};
   entry.gain = Cplx{kOneQ9, 0};
   entry.ff = Cplx{98304, -98304};
-  r = kudu::controller(cfg, d, entry, Cplx{0, 0});
-  check_eq(r.w, Cplx{kMax18, kMin18}, "w clips");
-  check_eq(r.u, Cplx{kMax18, kMin18}, "u follows clipped w");
-  check(r.sat, "w clip sets sat");
+  result = kudu::controller(cfg, desc, entry, Cplx{0, 0});
+  check_eq(result.w, Cplx{kMax18, kMin18}, "w clips");
+  check_eq(result.u, Cplx{kMax18, kMin18}, "u follows clipped w");
+  check(result.sat, "w clip sets sat");
   // FF ignored when ff_en is clear: w = g = (98304, -98304).
-  d.ff_en = false;
-  r = kudu::controller(cfg, d, entry, Cplx{0, 0});
-  check_eq(r.w, Cplx{98304, -98304}, "FF ignored with ff_en clear");
-  check(!r.sat, "no sat without FF");
+  desc.ff_en = false;
+  result = kudu::controller(cfg, desc, entry, Cplx{0, 0});
+  check_eq(result.w, Cplx{98304, -98304}, "FF ignored with ff_en clear");
+  check(!result.sat, "no sat without FF");
 
   // u': w = FF = (98304, -98304), u0 = (65536, -65536): (163840, -163840) clips.
-  d.fb_en = false;
-  d.ff_en = true;
-  d.u0 = Cplx{65536, -65536};
-  r = kudu::controller(cfg, d, entry, Cplx{0, 0});
-  check_eq(r.w, Cplx{98304, -98304}, "w = FF with fb_en clear");
-  check_eq(r.u, Cplx{kMax18, kMin18}, "u' clips");
-  check(r.sat, "u' clip sets sat");
+  desc.fb_en = false;
+  desc.ff_en = true;
+  desc.u0 = Cplx{65536, -65536};
+  result = kudu::controller(cfg, desc, entry, Cplx{0, 0});
+  check_eq(result.w, Cplx{98304, -98304}, "w = FF with fb_en clear");
+  check_eq(result.u, Cplx{kMax18, kMin18}, "u' clips");
+  check(result.sat, "u' clip sets sat");
   // u' from D: D = -4, w = (131071, 0): z = -524284 -> -131072.
-  d.u0 = Cplx{0, 0};
-  d.d = Cplx{kMin18, 0};
+  desc.u0 = Cplx{0, 0};
+  desc.d = Cplx{kMin18, 0};
   entry.ff = Cplx{kMax18, 0};
-  r = kudu::controller(cfg, d, entry, Cplx{0, 0});
-  check_eq(r.u, Cplx{kMin18, 0}, "u' clips from D·w");
+  result = kudu::controller(cfg, desc, entry, Cplx{0, 0});
+  check_eq(result.u, Cplx{kMin18, 0}, "u' clips from D·w");
   // D = -1, w = -131072: z = 131072 -> 131071.
-  d.d = Cplx{-kOneQ3, 0};
+  desc.d = Cplx{-kOneQ3, 0};
   entry.ff = Cplx{kMin18, 0};
-  r = kudu::controller(cfg, d, entry, Cplx{0, 0});
-  check_eq(r.u, Cplx{kMax18, 0}, "u' clips from -(-1)");
+  result = kudu::controller(cfg, desc, entry, Cplx{0, 0});
+  check_eq(result.u, Cplx{kMax18, 0}, "u' clips from -(-1)");
 
   // Detector negation of -2^17.
   kudu::Detector det(cfg);
@@ -337,52 +337,52 @@ void test_corners() {
   // Emulator state: F = 2^31-1, a = d = 0, u = 131071. Each update adds
   // round((2^31-1)·131071·2^13, 34) = round(134216703.9375) = 134216704.
   kudu::Emulator emu(cfg);
-  kudu::Descriptor e;
-  e.f = Cplx{2147483647, 0};
+  kudu::Descriptor emu_desc;
+  emu_desc.f = Cplx{2147483647, 0};
   emu.reset();
-  for (int k = 0; k < 16; ++k) emu.update(e, 0, Cplx{kMax18, 0}, Cplx{}, k == 0);
+  for (int k = 0; k < 16; ++k) emu.update(emu_desc, 0, Cplx{kMax18, 0}, Cplx{}, k == 0);
   check_eq(emu.state(), Cplx{2147467264, 0}, "emulator state after 16 full-scale steps");
   check_eq(emu.out(), Cplx{kMax18, 0}, "emulator output clips: round(2147467264, 13) = 262142");
-  emu.update(e, 0, Cplx{kMax18, 0}, Cplx{}, false);
+  emu.update(emu_desc, 0, Cplx{kMax18, 0}, Cplx{}, false);
   check_eq(emu.state(), Cplx{2147483647, 0}, "emulator state clips at 2^31-1");
-  emu.update(e, 0, Cplx{kMax18, 0}, Cplx{}, false);
+  emu.update(emu_desc, 0, Cplx{kMax18, 0}, Cplx{}, false);
   check_eq(emu.state(), Cplx{2147483647, 0}, "emulator state stays clipped");
   // Negative: u = -131072 adds round(-(2^31-1)/16) = round(-134217727.9375) = -134217728;
   // 16 steps reach -2^31 exactly, the 17th clips there. F im = 2^31-1 puts the same on Q.
-  e.f = Cplx{2147483647, 2147483647};
+  emu_desc.f = Cplx{2147483647, 2147483647};
   emu.reset();
-  for (int k = 0; k < 16; ++k) emu.update(e, 0, Cplx{kMin18, 0}, Cplx{}, k == 0);
+  for (int k = 0; k < 16; ++k) emu.update(emu_desc, 0, Cplx{kMin18, 0}, Cplx{}, k == 0);
   check_eq(emu.state(), Cplx{-2147483648LL, -2147483648LL}, "emulator state reaches -2^31");
-  emu.update(e, 0, Cplx{kMin18, 0}, Cplx{}, false);
+  emu.update(emu_desc, 0, Cplx{kMin18, 0}, Cplx{}, false);
   check_eq(emu.state(), Cplx{-2147483648LL, -2147483648LL}, "emulator state clips at -2^31");
   check_eq(emu.out(), Cplx{kMin18, kMin18}, "emulator output at -2^31 is -2^17");
   // Beam subtracts: u = ub gives no excitation at all.
-  emu.update(e, 0, Cplx{1000, -2000}, Cplx{1000, -2000}, true);
+  emu.update(emu_desc, 0, Cplx{1000, -2000}, Cplx{1000, -2000}, true);
   check_eq(emu.state(), Cplx{0, 0}, "emulator u = ub from cleared state stays zero");
 
   // Detuning accumulator: start 2^31-1 -> acc 140737488289792; a slope of 2^31-1
   // adds 34359738352 and clips at 2^47-1; dw = floor((2^47-1)/2^16) = 2^31-1.
   kudu::Detuning det_gen;
-  kudu::Descriptor t;
-  t.detune_start = 2147483647;
-  t.fill_slope = 2147483647;
-  t.flat_slope = -2147483648LL;
-  det_gen.first(t);
+  kudu::Descriptor detune_desc;
+  detune_desc.detune_start = 2147483647;
+  detune_desc.fill_slope = 2147483647;
+  detune_desc.flat_slope = -2147483648LL;
+  det_gen.first(detune_desc);
   check_eq(det_gen.acc(), 140737488289792LL, "detuning acc at first sample");
-  det_gen.step(1, t);
+  det_gen.step(1, detune_desc);
   check_eq(det_gen.acc(), 140737488355327LL, "detuning acc clips at 2^47-1");
   check_eq(det_gen.dw(), 2147483647, "dw at clipped acc");
   // Floor: start -1 -> acc -65536; a flattop step of -2^31 adds -2^35.
-  t.detune_start = -1;
-  det_gen.first(t);
-  det_gen.step(2, t);
+  detune_desc.detune_start = -1;
+  det_gen.first(detune_desc);
+  det_gen.step(2, detune_desc);
   check_eq(det_gen.acc(), -65536LL - 34359738368LL, "detuning flattop step");
   check_eq(det_gen.dw(), -524289, "dw floors: (-65536 - 2^35)/2^16");
-  t.fill_slope = 1;  // +16 in acc: dw = floor((-65536+16)/65536) = -1
-  det_gen.first(t);
-  det_gen.step(1, t);
+  detune_desc.fill_slope = 1;  // +16 in acc: dw = floor((-65536+16)/65536) = -1
+  det_gen.first(detune_desc);
+  det_gen.step(1, detune_desc);
   check_eq(det_gen.dw(), -1, "dw truncates toward minus infinity");
-  det_gen.step(0, t);
+  det_gen.step(0, detune_desc);
   check_eq(det_gen.acc(), -65520, "no step for a decay sample");
 
   // Each of the eight saturation points alone raises the sample's flag.
@@ -396,7 +396,7 @@ void test_corners() {
     quiet.gain = Cplx{kOneQ9, 0};
     struct Single {
       const char* name;
-      Cplx c, x, sp, ff, u0;
+      Cplx coef_c, iq, sp, ff, u0;
     };
     const Single singles[] = {
         {"y re", {kMin18, 0}, {kMin18, 0}, {0, 0}, {kMax18, 0}, {0, 0}},
@@ -408,13 +408,13 @@ void test_corners() {
         {"u re", {kOneQ3, 0}, {0, 0}, {0, 0}, {100000, 0}, {100000, 0}},
         {"u im", {kOneQ3, 0}, {0, 0}, {0, 0}, {0, -100000}, {0, -100000}},
     };
-    for (const Single& c : singles) {
-      one.c = c.c;
-      one.u0 = c.u0;
-      quiet.sp = c.sp;
-      quiet.ff = c.ff;
-      const kudu::CtrlResult single = kudu::controller(cfg, one, quiet, c.x);
-      check(single.sat, std::string("saturation of ") + c.name + " alone sets the flag");
+    for (const Single& corner : singles) {
+      one.c = corner.coef_c;
+      one.u0 = corner.u0;
+      quiet.sp = corner.sp;
+      quiet.ff = corner.ff;
+      const kudu::CtrlResult single = kudu::controller(cfg, one, quiet, corner.iq);
+      check(single.sat, std::string("saturation of ") + corner.name + " alone sets the flag");
     }
     one.c = Cplx{kOneQ3, 0};
     one.u0 = Cplx{0, 0};
@@ -452,14 +452,14 @@ void test_detector_inverse() {
                            static_cast<int64_t>(rng() % 262143) - kMax18});
   }
   int mismatches = 0;
-  for (const Cplx& v : phasors) {
+  for (const Cplx& phasor : phasors) {
     kudu::Detector det(cfg);
     det.reset();
     const int start_phase = static_cast<int>(rng() & 3);
     for (int n = 0; n < 12; ++n) {
       const int phase = (start_phase + n) & 3;
-      const Cplx iq = det.step(kudu::upconvert(v, phase, kDataW), phase);
-      if (n >= 1 && iq != v) ++mismatches;  // needs one earlier sample of the same phasor
+      const Cplx iq = det.step(kudu::upconvert(phasor, phase, kDataW), phase);
+      if (n >= 1 && iq != phasor) ++mismatches;  // needs one earlier sample of the same phasor
     }
   }
   check(mismatches == 0, "detector inverts up-conversion at every phase (" +
@@ -476,49 +476,49 @@ void test_detector_inverse() {
 // ---------------------------------------------------------------------------
 // (6) Descriptor coding and validation
 // ---------------------------------------------------------------------------
-bool same(const kudu::Descriptor& a, const kudu::Descriptor& b) {
-  return a.tag == b.tag && a.fb_en == b.fb_en && a.ff_en == b.ff_en && a.cap_en == b.cap_en &&
-         a.det_emu == b.det_emu && a.emu_ext == b.emu_ext && a.fill_len == b.fill_len &&
-         a.flat_len == b.flat_len && a.decay_len == b.decay_len && a.sp_base == b.sp_base &&
-         a.gain_base == b.gain_base && a.ff_base == b.ff_base && a.ucap_base == b.ucap_base &&
-         a.vcap_base == b.vcap_base && a.status_base == b.status_base && a.c == b.c &&
-         a.d == b.d && a.u0 == b.u0 && a.f == b.f && a.w_half_t == b.w_half_t &&
-         a.detune_start == b.detune_start && a.fill_slope == b.fill_slope &&
-         a.flat_slope == b.flat_slope && a.ub == b.ub && a.ub_start == b.ub_start &&
-         a.ub_len == b.ub_len;
+bool same(const kudu::Descriptor& lhs, const kudu::Descriptor& rhs) {
+  return lhs.tag == rhs.tag && lhs.fb_en == rhs.fb_en && lhs.ff_en == rhs.ff_en && lhs.cap_en == rhs.cap_en &&
+         lhs.det_emu == rhs.det_emu && lhs.emu_ext == rhs.emu_ext && lhs.fill_len == rhs.fill_len &&
+         lhs.flat_len == rhs.flat_len && lhs.decay_len == rhs.decay_len && lhs.sp_base == rhs.sp_base &&
+         lhs.gain_base == rhs.gain_base && lhs.ff_base == rhs.ff_base && lhs.ucap_base == rhs.ucap_base &&
+         lhs.vcap_base == rhs.vcap_base && lhs.status_base == rhs.status_base && lhs.c == rhs.c &&
+         lhs.d == rhs.d && lhs.u0 == rhs.u0 && lhs.f == rhs.f && lhs.w_half_t == rhs.w_half_t &&
+         lhs.detune_start == rhs.detune_start && lhs.fill_slope == rhs.fill_slope &&
+         lhs.flat_slope == rhs.flat_slope && lhs.ub == rhs.ub && lhs.ub_start == rhs.ub_start &&
+         lhs.ub_len == rhs.ub_len;
 }
 
 kudu::Descriptor random_desc(std::mt19937_64& rng) {
   auto data = [&rng]() { return static_cast<int64_t>(rng() % 262144) - 131072; };
   auto i32 = [&rng]() { return static_cast<int64_t>(static_cast<int32_t>(rng())); };
-  kudu::Descriptor d;
-  d.tag = static_cast<uint32_t>(rng());
-  d.fb_en = rng() & 1;
-  d.ff_en = rng() & 1;
-  d.cap_en = rng() & 1;
-  d.det_emu = rng() & 1;
-  d.emu_ext = rng() & 1;
-  d.fill_len = rng() & 0xFFFF;
-  d.flat_len = rng() & 0xFFFF;
-  d.decay_len = rng() & 0xFFFF;
-  d.sp_base = static_cast<uint32_t>(rng());
-  d.gain_base = static_cast<uint32_t>(rng());
-  d.ff_base = static_cast<uint32_t>(rng());
-  d.ucap_base = static_cast<uint32_t>(rng());
-  d.vcap_base = static_cast<uint32_t>(rng());
-  d.status_base = static_cast<uint32_t>(rng());
-  d.c = Cplx{data(), data()};
-  d.d = Cplx{data(), data()};
-  d.u0 = Cplx{data(), data()};
-  d.f = Cplx{i32(), i32()};
-  d.w_half_t = i32();
-  d.detune_start = i32();
-  d.fill_slope = i32();
-  d.flat_slope = i32();
-  d.ub = Cplx{data(), data()};
-  d.ub_start = rng() & 0xFFFF;
-  d.ub_len = rng() & 0xFFFF;
-  return d;
+  kudu::Descriptor desc;
+  desc.tag = static_cast<uint32_t>(rng());
+  desc.fb_en = rng() & 1;
+  desc.ff_en = rng() & 1;
+  desc.cap_en = rng() & 1;
+  desc.det_emu = rng() & 1;
+  desc.emu_ext = rng() & 1;
+  desc.fill_len = rng() & 0xFFFF;
+  desc.flat_len = rng() & 0xFFFF;
+  desc.decay_len = rng() & 0xFFFF;
+  desc.sp_base = static_cast<uint32_t>(rng());
+  desc.gain_base = static_cast<uint32_t>(rng());
+  desc.ff_base = static_cast<uint32_t>(rng());
+  desc.ucap_base = static_cast<uint32_t>(rng());
+  desc.vcap_base = static_cast<uint32_t>(rng());
+  desc.status_base = static_cast<uint32_t>(rng());
+  desc.c = Cplx{data(), data()};
+  desc.d = Cplx{data(), data()};
+  desc.u0 = Cplx{data(), data()};
+  desc.f = Cplx{i32(), i32()};
+  desc.w_half_t = i32();
+  desc.detune_start = i32();
+  desc.fill_slope = i32();
+  desc.flat_slope = i32();
+  desc.ub = Cplx{data(), data()};
+  desc.ub_start = rng() & 0xFFFF;
+  desc.ub_len = rng() & 0xFFFF;
+  return desc;
 }
 
 void test_descriptor() {
@@ -527,39 +527,39 @@ void test_descriptor() {
   int round_trip_bad = 0;
   int layout_bad = 0;
   for (int i = 0; i < 500; ++i) {
-    const kudu::Descriptor d = random_desc(rng);
+    const kudu::Descriptor desc = random_desc(rng);
     uint64_t words[16];
-    kudu::encode_descriptor(d, words);
-    if (!same(kudu::decode_descriptor(words, cfg), d)) ++round_trip_bad;
+    kudu::encode_descriptor(desc, words);
+    if (!same(kudu::decode_descriptor(words, cfg), desc)) ++round_trip_bad;
     // Layout of section 5.1, spot checks on the raw words.
-    if ((words[0] & 0xFFFFFFFFULL) != d.tag || words[15] != d.tag) ++layout_bad;
-    if (((words[0] >> 32) & 0x1F) != (static_cast<uint64_t>(d.fb_en) | (d.ff_en << 1) |
-                                      (d.cap_en << 2) | (d.det_emu << 3) | (d.emu_ext << 4))) {
+    if ((words[0] & 0xFFFFFFFFULL) != desc.tag || words[15] != desc.tag) ++layout_bad;
+    if (((words[0] >> 32) & 0x1F) != (static_cast<uint64_t>(desc.fb_en) | (desc.ff_en << 1) |
+                                      (desc.cap_en << 2) | (desc.det_emu << 3) | (desc.emu_ext << 4))) {
       ++layout_bad;
     }
     if ((words[0] >> 37) != 0 || words[13] != 0 || words[14] != 0) ++layout_bad;
-    if ((words[1] & 0xFFFF) != d.fill_len || ((words[1] >> 16) & 0xFFFF) != d.flat_len ||
-        ((words[1] >> 32) & 0xFFFF) != d.decay_len || (words[1] >> 48) != 0) {
+    if ((words[1] & 0xFFFF) != desc.fill_len || ((words[1] >> 16) & 0xFFFF) != desc.flat_len ||
+        ((words[1] >> 32) & 0xFFFF) != desc.decay_len || (words[1] >> 48) != 0) {
       ++layout_bad;
     }
-    if ((words[4] >> 32) != d.status_base || (words[2] >> 32) != d.gain_base) ++layout_bad;
+    if ((words[4] >> 32) != desc.status_base || (words[2] >> 32) != desc.gain_base) ++layout_bad;
     // Data-width fields are written sign-extended to their 32-bit lanes.
-    if (static_cast<int32_t>(words[5] & 0xFFFFFFFFULL) != d.c.re ||
-        static_cast<int32_t>(words[5] >> 32) != d.c.im) {
+    if (static_cast<int32_t>(words[5] & 0xFFFFFFFFULL) != desc.c.re ||
+        static_cast<int32_t>(words[5] >> 32) != desc.c.im) {
       ++layout_bad;
     }
-    if (static_cast<int32_t>(words[9] >> 32) != d.detune_start ||
-        static_cast<int32_t>(words[10] & 0xFFFFFFFFULL) != d.fill_slope) {
+    if (static_cast<int32_t>(words[9] >> 32) != desc.detune_start ||
+        static_cast<int32_t>(words[10] & 0xFFFFFFFFULL) != desc.fill_slope) {
       ++layout_bad;
     }
-    if ((words[12] & 0xFFFF) != d.ub_start || ((words[12] >> 16) & 0xFFFF) != d.ub_len) ++layout_bad;
+    if ((words[12] & 0xFFFF) != desc.ub_start || ((words[12] >> 16) & 0xFFFF) != desc.ub_len) ++layout_bad;
     // Upper lane bits of data-width fields and reserved bits are ignored on read.
     words[5] ^= 0xABC00000ABC00000ULL;
     words[11] ^= 0x55500000AAA00000ULL;
     words[0] |= 0xFFFFFFE000000000ULL;
     words[13] = ~0ULL;
     words[12] |= 0xFFFFFFFF00000000ULL;
-    if (!same(kudu::decode_descriptor(words, cfg), d)) ++round_trip_bad;
+    if (!same(kudu::decode_descriptor(words, cfg), desc)) ++round_trip_bad;
   }
   check(round_trip_bad == 0, "descriptor encode/decode round trip (" +
                                  std::to_string(round_trip_bad) + " bad)");
@@ -570,42 +570,42 @@ void test_descriptor() {
 
   // Validation cases of section 8.4.
   const int max_samples = 4096;
-  kudu::Descriptor v;
-  v.fill_len = 100;
-  v.flat_len = 200;
-  v.decay_len = 300;
-  v.fb_en = true;
-  v.ff_en = true;
-  v.cap_en = true;
-  v.sp_base = 0x1000;
-  v.gain_base = 0x2000;
-  v.ff_base = 0x3000;
-  v.ucap_base = 0x4000;
-  v.vcap_base = 0x8000;
-  v.status_base = 0xC000;
+  kudu::Descriptor good;
+  good.fill_len = 100;
+  good.flat_len = 200;
+  good.decay_len = 300;
+  good.fb_en = true;
+  good.ff_en = true;
+  good.cap_en = true;
+  good.sp_base = 0x1000;
+  good.gain_base = 0x2000;
+  good.ff_base = 0x3000;
+  good.ucap_base = 0x4000;
+  good.vcap_base = 0x8000;
+  good.status_base = 0xC000;
   auto result = [&](const kudu::Descriptor& desc, int aw) {
     return kudu::validate_descriptor(desc, max_samples, aw);
   };
   auto expect = [&](const kudu::Descriptor& desc, int aw, bool len_err, bool align_err,
                     bool status_ok, const std::string& what) {
-    const kudu::FetchResult r = result(desc, aw);
-    check(r.len_err == len_err && r.align_err == align_err && r.status_ok == status_ok &&
-              !r.bus_err && !r.torn && r.ok() == (!len_err && !align_err),
+    const kudu::FetchResult fetch = result(desc, aw);
+    check(fetch.len_err == len_err && fetch.align_err == align_err && fetch.status_ok == status_ok &&
+              !fetch.bus_err && !fetch.torn && fetch.ok() == (!len_err && !align_err),
           "validate " + what);
   };
-  expect(v, 32, false, false, true, "good descriptor");
-  kudu::Descriptor c = v;
-  c.fill_len = c.flat_len = c.decay_len = 0;
-  expect(c, 32, true, false, true, "len 0");
-  c = v;
-  c.decay_len = max_samples - c.n_tab();
-  expect(c, 32, false, false, true, "len = MAX_SAMPLES");
-  c.decay_len += 1;
-  expect(c, 32, true, false, true, "len = MAX_SAMPLES + 1");
-  c = v;
-  c.fill_len = c.flat_len = 0;
-  c.decay_len = 4096;
-  expect(c, 32, false, false, true, "decay only");
+  expect(good, 32, false, false, true, "good descriptor");
+  kudu::Descriptor trial = good;
+  trial.fill_len = trial.flat_len = trial.decay_len = 0;
+  expect(trial, 32, true, false, true, "len 0");
+  trial = good;
+  trial.decay_len = max_samples - trial.n_tab();
+  expect(trial, 32, false, false, true, "len = MAX_SAMPLES");
+  trial.decay_len += 1;
+  expect(trial, 32, true, false, true, "len = MAX_SAMPLES + 1");
+  trial = good;
+  trial.fill_len = trial.flat_len = 0;
+  trial.decay_len = 4096;
+  expect(trial, 32, false, false, true, "decay only");
   struct BaseCase {
     uint32_t kudu::Descriptor::*field;
     const char* name;
@@ -616,52 +616,52 @@ void test_descriptor() {
                             {&kudu::Descriptor::ff_base, "ff", &kudu::Descriptor::ff_en},
                             {&kudu::Descriptor::ucap_base, "ucap", &kudu::Descriptor::cap_en},
                             {&kudu::Descriptor::vcap_base, "vcap", &kudu::Descriptor::cap_en}};
-  for (const BaseCase& b : bases) {
-    c = v;
-    c.*b.field += 4;
-    expect(c, 32, false, true, true, std::string(b.name) + " misaligned");
-    c.*b.enable = false;
-    expect(c, 32, false, false, true, std::string(b.name) + " misaligned but unused");
+  for (const BaseCase& base_case : bases) {
+    trial = good;
+    trial.*base_case.field += 4;
+    expect(trial, 32, false, true, true, std::string(base_case.name) + " misaligned");
+    trial.*base_case.enable = false;
+    expect(trial, 32, false, false, true, std::string(base_case.name) + " misaligned but unused");
     // Buffer end at 2^16 with AXI_AW = 16: last byte 0xFFFF is legal, 8 more is not.
-    c = v;
-    c.sp_base = 0x0000;
-    c.gain_base = 0x1000;
-    c.ff_base = 0x2000;
-    c.ucap_base = 0x3000;
-    c.vcap_base = 0x5000;
-    c.status_base = 0x8000;
-    expect(c, 16, false, false, true, "all buffers inside 2^16");
-    const uint32_t words = b.enable == &kudu::Descriptor::cap_en ? c.n_all() : c.n_tab();
-    c.*b.field = 0x10000 - 8 * words;
-    expect(c, 16, false, false, true, std::string(b.name) + " buffer ends at 2^AXI_AW");
-    c.*b.field += 8;
-    expect(c, 16, false, true, true, std::string(b.name) + " buffer beyond 2^AXI_AW");
-    c.*b.enable = false;
-    expect(c, 16, false, false, true, std::string(b.name) + " beyond but unused");
+    trial = good;
+    trial.sp_base = 0x0000;
+    trial.gain_base = 0x1000;
+    trial.ff_base = 0x2000;
+    trial.ucap_base = 0x3000;
+    trial.vcap_base = 0x5000;
+    trial.status_base = 0x8000;
+    expect(trial, 16, false, false, true, "all buffers inside 2^16");
+    const uint32_t words = base_case.enable == &kudu::Descriptor::cap_en ? trial.n_all() : trial.n_tab();
+    trial.*base_case.field = 0x10000 - 8 * words;
+    expect(trial, 16, false, false, true, std::string(base_case.name) + " buffer ends at 2^AXI_AW");
+    trial.*base_case.field += 8;
+    expect(trial, 16, false, true, true, std::string(base_case.name) + " buffer beyond 2^AXI_AW");
+    trial.*base_case.enable = false;
+    expect(trial, 16, false, false, true, std::string(base_case.name) + " beyond but unused");
   }
   // The capture buffers hold n_all words, the tables n_tab words.
-  c = v;
-  c.ucap_base = 0xFFFFFFFFu - 8 * c.n_all() + 1;
-  expect(c, 32, false, false, true, "ucap ends at 2^32");
-  c.ucap_base = 0xFFFFFFFFu - 8 * c.n_tab() + 1;
-  expect(c, 32, false, true, true, "ucap sized by n_tab runs beyond 2^32");
+  trial = good;
+  trial.ucap_base = 0xFFFFFFFFu - 8 * trial.n_all() + 1;
+  expect(trial, 32, false, false, true, "ucap ends at 2^32");
+  trial.ucap_base = 0xFFFFFFFFu - 8 * trial.n_tab() + 1;
+  expect(trial, 32, false, true, true, "ucap sized by n_tab runs beyond 2^32");
   // Status base: 16-byte alignment and the record inside the address space.
-  c = v;
-  c.status_base = 0xC008;
-  expect(c, 32, false, true, false, "status 8-aligned only");
-  c.status_base = 0xFFFFFFF0u;
-  expect(c, 32, false, false, true, "status record ends at 2^32");
-  c.status_base = 0xFFF0;
-  expect(c, 16, false, false, true, "status record ends at 2^16");
-  c.status_base = 0x10000;
-  expect(c, 16, false, true, false, "status beyond 2^16");
+  trial = good;
+  trial.status_base = 0xC008;
+  expect(trial, 32, false, true, false, "status 8-aligned only");
+  trial.status_base = 0xFFFFFFF0u;
+  expect(trial, 32, false, false, true, "status record ends at 2^32");
+  trial.status_base = 0xFFF0;
+  expect(trial, 16, false, false, true, "status record ends at 2^16");
+  trial.status_base = 0x10000;
+  expect(trial, 16, false, true, false, "status beyond 2^16");
   // Both errors together.
-  c = v;
-  c.decay_len = 5000;
-  c.sp_base = 0x1001;
-  expect(c, 32, true, true, true, "len_err and align_err together");
-  c.status_base = 0x4;
-  expect(c, 32, true, true, false, "len_err, align_err and bad status");
+  trial = good;
+  trial.decay_len = 5000;
+  trial.sp_base = 0x1001;
+  expect(trial, 32, true, true, true, "len_err and align_err together");
+  trial.status_base = 0x4;
+  expect(trial, 32, true, true, false, "len_err, align_err and bad status");
 }
 
 // ---------------------------------------------------------------------------
@@ -686,41 +686,41 @@ struct Harness {
 
 // First-sample field from the spec: the state starts from zero, so
 // v_0 = round((F·(u - ub))·2^(SF-N+1), 34), then the output rounding.
-Cplx first_sample_v(const Cplx& f, const Cplx& u, const Cplx& ub) {
-  const __int128 er = u.re - ub.re;
-  const __int128 ei = u.im - ub.im;
+Cplx first_sample_v(const Cplx& f_coef, const Cplx& drive, const Cplx& beam) {
+  const __int128 er = drive.re - beam.re;
+  const __int128 ei = drive.im - beam.im;
   const __int128 scale = static_cast<__int128>(1) << 13;  // SF - N + 1 at STATE_W = 32
   const __int128 half34 = static_cast<__int128>(1) << 33;
-  const __int128 sr = ((f.re * er - f.im * ei) * scale + half34) >> 34;
-  const __int128 si = ((f.re * ei + f.im * er) * scale + half34) >> 34;
+  const __int128 sr = ((f_coef.re * er - f_coef.im * ei) * scale + half34) >> 34;
+  const __int128 si = ((f_coef.re * ei + f_coef.im * er) * scale + half34) >> 34;
   return Cplx{static_cast<int64_t>((sr + 4096) >> 13), static_cast<int64_t>((si + 4096) >> 13)};
 }
 
 kudu::Descriptor base_pulse(uint32_t tag) {
-  kudu::Descriptor d;
-  d.tag = tag;
-  d.ff_en = true;
-  d.cap_en = true;
-  d.c = Cplx{kOneQ3, 0};
-  d.d = Cplx{kOneQ3, 0};
-  d.u0 = Cplx{100, -50};
-  d.w_half_t = kTeslaWHalfT;
-  d.f = Cplx{60000000, -25000000};
-  d.fill_len = 5;
-  d.flat_len = 7;
-  d.decay_len = 6;
-  d.detune_start = 1000;
-  d.fill_slope = 13288;   // acc +212608 per fill sample
-  d.flat_slope = -8192;   // acc -131072 per flattop sample: dw -2
-  d.ub = Cplx{300, 200};
-  d.ub_start = 3;
-  d.ub_len = 6;
-  return d;
+  kudu::Descriptor desc;
+  desc.tag = tag;
+  desc.ff_en = true;
+  desc.cap_en = true;
+  desc.c = Cplx{kOneQ3, 0};
+  desc.d = Cplx{kOneQ3, 0};
+  desc.u0 = Cplx{100, -50};
+  desc.w_half_t = kTeslaWHalfT;
+  desc.f = Cplx{60000000, -25000000};
+  desc.fill_len = 5;
+  desc.flat_len = 7;
+  desc.decay_len = 6;
+  desc.detune_start = 1000;
+  desc.fill_slope = 13288;   // acc +212608 per fill sample
+  desc.flat_slope = -8192;   // acc -131072 per flattop sample: dw -2
+  desc.ub = Cplx{300, 200};
+  desc.ub_start = 3;
+  desc.ub_len = 6;
+  return desc;
 }
 
-std::vector<kudu::TableEntry> ff_tables(const kudu::Descriptor& d, int64_t scale) {
-  std::vector<kudu::TableEntry> tables(d.n_tab());
-  for (uint32_t k = 0; k < d.n_tab(); ++k) {
+std::vector<kudu::TableEntry> ff_tables(const kudu::Descriptor& desc, int64_t scale) {
+  std::vector<kudu::TableEntry> tables(desc.n_tab());
+  for (uint32_t k = 0; k < desc.n_tab(); ++k) {
     tables[k].ff = Cplx{scale * (static_cast<int64_t>(k) + 1), -scale * static_cast<int64_t>(k)};
     tables[k].sp = Cplx{77777, -77777};  // unused with fb_en clear
     tables[k].gain = Cplx{128000, 0};
@@ -738,103 +738,103 @@ struct PulseLog {
 
 // Runs one pulse from arm to ticks_after idle ticks past its end and checks every
 // tick against the spec's sample rules.
-PulseLog run_pulse(Harness& h, const kudu::Descriptor& d, const std::vector<kudu::TableEntry>& tables,
+PulseLog run_pulse(Harness& harness, const kudu::Descriptor& desc, const std::vector<kudu::TableEntry>& tables,
                    int ticks_until_first, int ticks_after, int abort_at = -1, int abort_call_tick = -1) {
   PulseLog log;
-  h.model.arm_pulse(d, tables, ticks_until_first);
-  check(h.model.pulse_running(), "pulse running once armed");
+  harness.model.arm_pulse(desc, tables, ticks_until_first);
+  check(harness.model.pulse_running(), "pulse running once armed");
   int64_t acc = 0;
   bool have_acc = false;
-  const int total = ticks_until_first + static_cast<int>(d.n_all()) + ticks_after;
-  int expected_phase = (h.last.phase + 1) & 3;
-  int64_t prev_if = h.last.emu_if_next;
-  int64_t held_dw = h.last.dw;
+  const int total = ticks_until_first + static_cast<int>(desc.n_all()) + ticks_after;
+  int expected_phase = (harness.last.phase + 1) & 3;
+  int64_t prev_if = harness.last.emu_if_next;
+  int64_t held_dw = harness.last.dw;
   for (int t = 1; t <= total; ++t) {
-    if (t == abort_call_tick) h.model.abort_from(abort_at);
-    const kudu::TickIn in = h.random_in();
-    const kudu::TickOut o = h.tick(in);
-    if (o.phase != expected_phase) ++log.phase_wrong;
+    if (t == abort_call_tick) harness.model.abort_from(abort_at);
+    const kudu::TickIn in = harness.random_in();
+    const kudu::TickOut out = harness.tick(in);
+    if (out.phase != expected_phase) ++log.phase_wrong;
     expected_phase = (expected_phase + 1) & 3;
-    const int k = t - ticks_until_first;  // nominal sample index
-    const bool in_pulse = k >= 0 && k < static_cast<int>(d.n_all());
-    const bool aborted = in_pulse && abort_at >= 0 && k >= abort_at;
+    const int sample = t - ticks_until_first;  // nominal sample index
+    const bool in_pulse = sample >= 0 && sample < static_cast<int>(desc.n_all());
+    const bool aborted = in_pulse && abort_at >= 0 && sample >= abort_at;
     const bool cut_before_load = abort_at == 0;
     // IF mux: the new det_emu from sample 0 on (unless cut before the load).
-    const bool det_emu = h.model.active().det_emu;
-    if (o.x != (det_emu ? prev_if : in.adc)) ++log.x_wrong;
-    if (o.emu_if_next != kudu::upconvert(o.emu_v, (o.phase + 1) & 3, kDataW)) ++log.if_wrong;
-    prev_if = o.emu_if_next;
+    const bool det_emu = harness.model.active().det_emu;
+    if (out.x != (det_emu ? prev_if : in.adc)) ++log.x_wrong;
+    if (out.emu_if_next != kudu::upconvert(out.emu_v, (out.phase + 1) & 3, kDataW)) ++log.if_wrong;
+    prev_if = out.emu_if_next;
     if (!in_pulse) {
-      if (o.role != kudu::Role::Idle || o.index != -1) ++log.phase_wrong;
-      if (k >= 0) ++log.idle_after;
-      if (o.dac != Cplx{} || o.capture || o.drive_en || o.emu_drive != Cplx{} || o.emu_beam != Cplx{}) {
+      if (out.role != kudu::Role::Idle || out.index != -1) ++log.phase_wrong;
+      if (sample >= 0) ++log.idle_after;
+      if (out.dac != Cplx{} || out.capture || out.drive_en || out.emu_drive != Cplx{} || out.emu_beam != Cplx{}) {
         ++log.drive_outside;
       }
-      if (o.dw != held_dw) ++log.dw_wrong;
+      if (out.dw != held_dw) ++log.dw_wrong;
       continue;
     }
-    if (o.index != k || o.aborted != aborted) ++log.phase_wrong;
-    const bool fill = k < static_cast<int>(d.fill_len);
-    const bool flat = !fill && k < static_cast<int>(d.n_tab());
+    if (out.index != sample || out.aborted != aborted) ++log.phase_wrong;
+    const bool fill = sample < static_cast<int>(desc.fill_len);
+    const bool flat = !fill && sample < static_cast<int>(desc.n_tab());
     const kudu::Role want_role = fill ? kudu::Role::Fill : (flat ? kudu::Role::Flattop : kudu::Role::Decay);
-    if (o.role != want_role) ++log.phase_wrong;
-    if (o.role == kudu::Role::Fill) ++log.fill;
-    if (o.role == kudu::Role::Flattop) ++log.flat;
-    if (o.role == kudu::Role::Decay) ++log.decay;
+    if (out.role != want_role) ++log.phase_wrong;
+    if (out.role == kudu::Role::Fill) ++log.fill;
+    if (out.role == kudu::Role::Flattop) ++log.flat;
+    if (out.role == kudu::Role::Decay) ++log.decay;
     const bool drive_en = (fill || flat) && !aborted;
-    if (o.drive_en != drive_en) ++log.drive_wrong;
+    if (out.drive_en != drive_en) ++log.drive_wrong;
     if (drive_en) {
       // fb_en clear, C = D = 1: u' = sat(FF_k + u0).
-      const Cplx ff = d.ff_en ? tables[k].ff : Cplx{};
-      Cplx want{clamp18(ff.re + d.u0.re), clamp18(ff.im + d.u0.im)};
-      if (!d.fb_en && o.dac != want) ++log.drive_wrong;
-      const Cplx emu_want = d.emu_ext ? in.ext : o.dac;
-      if (o.emu_drive != emu_want) ++log.emu_drive_wrong;
-    } else if (o.dac != Cplx{} || o.emu_drive != Cplx{}) {
+      const Cplx ff = desc.ff_en ? tables[sample].ff : Cplx{};
+      Cplx want{clamp18(ff.re + desc.u0.re), clamp18(ff.im + desc.u0.im)};
+      if (!desc.fb_en && out.dac != want) ++log.drive_wrong;
+      const Cplx emu_want = desc.emu_ext ? in.ext : out.dac;
+      if (out.emu_drive != emu_want) ++log.emu_drive_wrong;
+    } else if (out.dac != Cplx{} || out.emu_drive != Cplx{}) {
       ++log.drive_outside;
     }
-    const bool capture = !aborted && d.cap_en;
-    if (o.capture != capture) ++log.capture_wrong;
+    const bool capture = !aborted && desc.cap_en;
+    if (out.capture != capture) ++log.capture_wrong;
     if (capture) {
       ++log.captured;
-      if (o.cap_u != o.dac || o.cap_v != o.ctrl.y) ++log.capture_wrong;
-      if (d.c == Cplx{kOneQ3, 0} && o.cap_v != o.iq) ++log.capture_wrong;  // y = x at C = 1
+      if (out.cap_u != out.dac || out.cap_v != out.ctrl.y) ++log.capture_wrong;
+      if (desc.c == Cplx{kOneQ3, 0} && out.cap_v != out.iq) ++log.capture_wrong;  // y = x at C = 1
     }
-    const bool beam = !aborted && k >= static_cast<int>(d.ub_start) &&
-                      k < static_cast<int>(d.ub_start + d.ub_len);
-    if (o.emu_beam != (beam ? d.ub : Cplx{})) ++log.beam_wrong;
+    const bool beam = !aborted && sample >= static_cast<int>(desc.ub_start) &&
+                      sample < static_cast<int>(desc.ub_start + desc.ub_len);
+    if (out.emu_beam != (beam ? desc.ub : Cplx{})) ++log.beam_wrong;
     // Detuning of 6.5: start at sample 0, then a step by the sample's own phase.
     if (!aborted) {
-      if (k == 0) {
-        acc = d.detune_start * 65536;
+      if (sample == 0) {
+        acc = desc.detune_start * 65536;
         have_acc = true;
       } else if (have_acc) {
-        acc += 16 * (fill ? d.fill_slope : (flat ? d.flat_slope : 0));
+        acc += 16 * (fill ? desc.fill_slope : (flat ? desc.flat_slope : 0));
       }
-      if (have_acc && o.dw != (acc >> 16)) ++log.dw_wrong;
-    } else if (o.dw != held_dw) {
+      if (have_acc && out.dw != (acc >> 16)) ++log.dw_wrong;
+    } else if (out.dw != held_dw) {
       ++log.dw_wrong;
     }
-    held_dw = o.dw;
-    if (k == 0 && !cut_before_load) {
+    held_dw = out.dw;
+    if (sample == 0 && !cut_before_load) {
       log.first_seen = true;
-      log.first_v = o.emu_v;
-      const Cplx want_v = first_sample_v(d.f, o.emu_drive, o.emu_beam);
-      check_eq(o.emu_v, want_v, "emulator v_0 = F·(u_0 - ub_0) rounded, tag " + std::to_string(d.tag));
+      log.first_v = out.emu_v;
+      const Cplx want_v = first_sample_v(desc.f, out.emu_drive, out.emu_beam);
+      check_eq(out.emu_v, want_v, "emulator v_0 = F·(u_0 - ub_0) rounded, tag " + std::to_string(desc.tag));
     }
   }
   return log;
 }
 
-void check_log(const PulseLog& log, const kudu::Descriptor& d, int abort_at, const std::string& name) {
-  const int n_fill = static_cast<int>(d.fill_len);
-  const int n_flat = static_cast<int>(d.flat_len);
-  const int n_decay = static_cast<int>(d.decay_len);
+void check_log(const PulseLog& log, const kudu::Descriptor& desc, int abort_at, const std::string& name) {
+  const int n_fill = static_cast<int>(desc.fill_len);
+  const int n_flat = static_cast<int>(desc.flat_len);
+  const int n_decay = static_cast<int>(desc.decay_len);
   check(log.fill == n_fill && log.flat == n_flat && log.decay == n_decay,
         name + ": fill/flattop/decay counts " + std::to_string(log.fill) + "/" +
             std::to_string(log.flat) + "/" + std::to_string(log.decay));
   const int n_active = abort_at < 0 ? n_fill + n_flat + n_decay : abort_at;
-  check(log.captured == (d.cap_en ? n_active : 0), name + ": captured samples");
+  check(log.captured == (desc.cap_en ? n_active : 0), name + ": captured samples");
   check(log.phase_wrong == 0, name + ": IF phase, role and index of every tick");
   check(log.x_wrong == 0, name + ": IF mux follows the active det_emu");
   check(log.if_wrong == 0, name + ": emu_if_next is the up-conversion for the next phase");
@@ -847,27 +847,27 @@ void check_log(const PulseLog& log, const kudu::Descriptor& d, int abort_at, con
 }
 
 void test_model_tick() {
-  Harness h;
-  h.model.reset();
+  Harness harness;
+  harness.model.reset();
   // After reset: phase 0 first, idle, all zero.
   for (int t = 0; t < 6; ++t) {
-    const kudu::TickIn in = h.random_in();
-    const kudu::TickOut o = h.tick(in);
-    check(o.phase == (t & 3), "IF phase counts from 0 after reset");
-    check(o.role == kudu::Role::Idle && o.index == -1 && o.dac == Cplx{} && !o.capture,
+    const kudu::TickIn in = harness.random_in();
+    const kudu::TickOut out = harness.tick(in);
+    check(out.phase == (t & 3), "IF phase counts from 0 after reset");
+    check(out.role == kudu::Role::Idle && out.index == -1 && out.dac == Cplx{} && !out.capture,
           "idle after reset");
-    check(o.x == in.adc && o.emu_v == Cplx{} && o.emu_if_next == 0, "reset: ADC in, emulator zero");
+    check(out.x == in.adc && out.emu_v == Cplx{} && out.emu_if_next == 0, "reset: ADC in, emulator zero");
   }
-  check(!h.model.pulse_running(), "nothing running after reset");
+  check(!harness.model.pulse_running(), "nothing running after reset");
 
   // Pulse 1 (tag 1): ADC detector, FF drive, leaves the emulator charged.
   kudu::Descriptor p1 = base_pulse(1);
   p1.decay_len = 2;
   const auto t1 = ff_tables(p1, 9000);
-  check_log(run_pulse(h, p1, t1, 3, 4), p1, -1, "pulse1");
-  check(h.model.active().tag == 1, "pulse1 active after its first sample");
-  check(h.last.emu_v != Cplx{}, "emulator charged after pulse1");
-  check_eq(h.model.sat_count(), 0, "pulse1 sat_count");
+  check_log(run_pulse(harness, p1, t1, 3, 4), p1, -1, "pulse1");
+  check(harness.model.active().tag == 1, "pulse1 active after its first sample");
+  check(harness.last.emu_v != Cplx{}, "emulator charged after pulse1");
+  check_eq(harness.model.sat_count(), 0, "pulse1 sat_count");
 
   // Pulse 2 (tag 2): switches to the emulator detector input; the active set must
   // change exactly at the first sample; the emulator state is cleared there.
@@ -879,25 +879,25 @@ void test_model_tick() {
   p2.ub_start = 0;
   p2.ub_len = 4;
   const auto t2 = ff_tables(p2, 5000);
-  h.model.arm_pulse(p2, t2, 2);
-  kudu::TickIn in = h.random_in();
-  kudu::TickOut o = h.tick(in);
-  check(h.model.active().tag == 1 && o.x == in.adc && o.role == kudu::Role::Idle,
+  harness.model.arm_pulse(p2, t2, 2);
+  kudu::TickIn in = harness.random_in();
+  kudu::TickOut out = harness.tick(in);
+  check(harness.model.active().tag == 1 && out.x == in.adc && out.role == kudu::Role::Idle,
         "tick before pulse2's first sample still runs on pulse1's set");
-  const int64_t if_for_first = o.emu_if_next;
-  in = h.random_in();
-  o = h.tick(in);
-  check(h.model.active().tag == 2 && o.index == 0, "pulse2 active at its first sample");
-  check_eq(o.x, if_for_first, "det_emu switches at the first sample");
-  check_eq(o.emu_v, first_sample_v(p2.f, o.emu_drive, o.emu_beam), "pulse2 v_0 from cleared state");
-  check(o.emu_beam == p2.ub, "beam at sample 0 with ub_start 0");
+  const int64_t if_for_first = out.emu_if_next;
+  in = harness.random_in();
+  out = harness.tick(in);
+  check(harness.model.active().tag == 2 && out.index == 0, "pulse2 active at its first sample");
+  check_eq(out.x, if_for_first, "det_emu switches at the first sample");
+  check_eq(out.emu_v, first_sample_v(p2.f, out.emu_drive, out.emu_beam), "pulse2 v_0 from cleared state");
+  check(out.emu_beam == p2.ub, "beam at sample 0 with ub_start 0");
   // Let pulse2 run out and check a few rules on the remainder.
   int after = 0;
-  while ((h.model.pulse_running() || after < 3) && watchdog()) {
-    o = h.tick(h.random_in());
-    if (!h.model.pulse_running() && o.index < 0) ++after;
+  while ((harness.model.pulse_running() || after < 3) && watchdog()) {
+    out = harness.tick(harness.random_in());
+    if (!harness.model.pulse_running() && out.index < 0) ++after;
   }
-  check(h.model.active().det_emu, "det_emu holds between pulses on the last active set");
+  check(harness.model.active().det_emu, "det_emu holds between pulses on the last active set");
 
   // Pulse 3 (tag 3): back to the ADC, external drive into the emulator, full check.
   kudu::Descriptor p3 = base_pulse(3);
@@ -906,7 +906,7 @@ void test_model_tick() {
   p3.flat_len = 0;  // a zero-length phase is passed over
   p3.decay_len = 5;
   const auto t3 = ff_tables(p3, 3000);
-  const PulseLog l3 = run_pulse(h, p3, t3, 1, 3);
+  const PulseLog l3 = run_pulse(harness, p3, t3, 1, 3);
   check_log(l3, p3, -1, "pulse3 ext drive, no flattop");
   check(l3.first_seen, "pulse3 first sample seen");
 
@@ -916,7 +916,7 @@ void test_model_tick() {
   p4.fill_len = 0;
   p4.flat_len = 4;
   p4.decay_len = 3;
-  check_log(run_pulse(h, p4, ff_tables(p4, 1000), 5, 2), p4, -1, "pulse4 no capture, no fill");
+  check_log(run_pulse(harness, p4, ff_tables(p4, 1000), 5, 2), p4, -1, "pulse4 no capture, no fill");
 
   // Pulse 5 (tag 5): abort from sample 7, announced while sample 4 runs.
   kudu::Descriptor p5 = base_pulse(5);
@@ -925,15 +925,15 @@ void test_model_tick() {
   p5.decay_len = 10;
   p5.ub_start = 2;
   p5.ub_len = 20;
-  const PulseLog l5 = run_pulse(h, p5, ff_tables(p5, 2000), 2, 2, 7, 2 + 4 + 1);
+  const PulseLog l5 = run_pulse(harness, p5, ff_tables(p5, 2000), 2, 2, 7, 2 + 4 + 1);
   check_log(l5, p5, 7, "pulse5 abort from 7");
 
   // Pulse 6 (tag 6): late start, aborted before sample 0: the active set never loads,
   // so det_emu and the emulator keep pulse 5's settings.
   kudu::Descriptor p6 = base_pulse(6);
   p6.det_emu = true;
-  const PulseLog l6 = run_pulse(h, p6, ff_tables(p6, 2000), 3, 1, 0, 1);
-  check(h.model.active().tag == 5, "late start leaves the active set unloaded");
+  const PulseLog l6 = run_pulse(harness, p6, ff_tables(p6, 2000), 3, 1, 0, 1);
+  check(harness.model.active().tag == 5, "late start leaves the active set unloaded");
   check(!l6.first_seen && l6.captured == 0, "late start: no sample runs");
   check(l6.drive_outside == 0 && l6.x_wrong == 0 && l6.capture_wrong == 0, "late start: all off");
 
@@ -951,23 +951,23 @@ void test_model_tick() {
     entry.sp = Cplx{65536, -65536};
     entry.gain = Cplx{128000, 0};
   }
-  h.model.arm_pulse(p7, t7, 1);
+  harness.model.arm_pulse(p7, t7, 1);
   int counted = 0;
   for (uint32_t k = 0; k < p7.n_all(); ++k) {
     kudu::TickIn zero_in;
-    o = h.tick(zero_in);
-    if (o.sat_counted) ++counted;
-    if (o.drive_en) check_eq(o.dac, Cplx{kMax18, kMin18}, "GAIN 250 drive clips to full scale");
+    out = harness.tick(zero_in);
+    if (out.sat_counted) ++counted;
+    if (out.drive_en) check_eq(out.dac, Cplx{kMax18, kMin18}, "GAIN 250 drive clips to full scale");
   }
-  check_eq(h.model.sat_count(), static_cast<int64_t>(p7.n_tab()), "sat_count counts fill+flattop");
+  check_eq(harness.model.sat_count(), static_cast<int64_t>(p7.n_tab()), "sat_count counts fill+flattop");
   check_eq(counted, static_cast<int64_t>(p7.n_tab()), "sat_counted per sample");
 
   // Pulse 8: the same with an abort from sample 5: only 5 samples count.
   p7.tag = 8;
-  h.model.arm_pulse(p7, t7, 2);
-  h.model.abort_from(5);
-  for (uint32_t k = 0; k < p7.n_all() + 1; ++k) h.tick(kudu::TickIn{});
-  check_eq(h.model.sat_count(), 5, "sat_count stops at the abort");
+  harness.model.arm_pulse(p7, t7, 2);
+  harness.model.abort_from(5);
+  for (uint32_t k = 0; k < p7.n_all() + 1; ++k) harness.tick(kudu::TickIn{});
+  check_eq(harness.model.sat_count(), 5, "sat_count stops at the abort");
 
   // Pulse 10: y clips on every sample (C = -4, ADC at -2^17), and the tables are
   // left empty (read as zero); only fill and flattop samples count.
@@ -977,37 +977,37 @@ void test_model_tick() {
   p10.fill_len = 3;
   p10.flat_len = 2;
   p10.decay_len = 6;
-  h.model.arm_pulse(p10, {}, 1);
+  harness.model.arm_pulse(p10, {}, 1);
   int counted10 = 0;
   int decay_sat = 0;
   kudu::TickIn full_in;
   full_in.adc = kMin18;
   for (uint32_t k = 0; k < p10.n_all(); ++k) {
-    o = h.tick(full_in);
-    if (o.sat_counted) ++counted10;
-    if (o.role == kudu::Role::Decay && o.ctrl.sat) ++decay_sat;
-    if (o.drive_en) check_eq(o.dac, p10.u0, "empty tables: drive is u0");
+    out = harness.tick(full_in);
+    if (out.sat_counted) ++counted10;
+    if (out.role == kudu::Role::Decay && out.ctrl.sat) ++decay_sat;
+    if (out.drive_en) check_eq(out.dac, p10.u0, "empty tables: drive is u0");
   }
   check_eq(decay_sat, 6, "y clips in decay too");
   check_eq(counted10, 5, "decay saturation is not counted");
-  check_eq(h.model.sat_count(), 5, "sat_count of pulse 10");
+  check_eq(harness.model.sat_count(), 5, "sat_count of pulse 10");
 
   // Arming while a pulse runs is an error; reset in mid-pulse returns to idle.
   kudu::Descriptor p9 = base_pulse(9);
-  h.model.arm_pulse(p9, ff_tables(p9, 100), 1);
-  h.tick(h.random_in());
+  harness.model.arm_pulse(p9, ff_tables(p9, 100), 1);
+  harness.tick(harness.random_in());
   bool threw = false;
   try {
-    h.model.arm_pulse(p9, ff_tables(p9, 100), 1);
+    harness.model.arm_pulse(p9, ff_tables(p9, 100), 1);
   } catch (const std::logic_error&) {
     threw = true;
   }
   check(threw, "arm_pulse during a running pulse is refused");
-  h.model.reset();
-  check(!h.model.pulse_running(), "reset mid-pulse: nothing running");
-  o = h.tick(h.random_in());
-  check(o.phase == 0 && o.role == kudu::Role::Idle && o.dac == Cplx{} && o.emu_v == Cplx{} &&
-            h.model.active().tag == 0,
+  harness.model.reset();
+  check(!harness.model.pulse_running(), "reset mid-pulse: nothing running");
+  out = harness.tick(harness.random_in());
+  check(out.phase == 0 && out.role == kudu::Role::Idle && out.dac == Cplx{} && out.emu_v == Cplx{} &&
+            harness.model.active().tag == 0,
         "reset mid-pulse: idle, phase 0, emulator and active set cleared");
 }
 

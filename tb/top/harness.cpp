@@ -66,14 +66,14 @@ int64_t clamp_bits(double value, int width) {
   return static_cast<int64_t>(std::max(lo, std::min(hi, std::floor(value + 0.5))));
 }
 // Number formats of specification section 6.
-int64_t q_data(double x) { return clamp_bits(x * std::ldexp(1.0, kDataW - 1), kDataW); }
-int64_t q_cal(double x) { return clamp_bits(x * std::ldexp(1.0, kDataW - 3), kDataW); }
-int64_t q_gain(double x) { return clamp_bits(x * std::ldexp(1.0, kDataW - 9), kDataW); }
-int64_t e_fmt(double x) { return clamp_bits(x * std::ldexp(1.0, 34), 32); }
-int64_t slope_fmt(double x) { return clamp_bits(x * std::ldexp(1.0, 46), 32); }
-Cplx c_data(std::complex<double> z) { return {q_data(z.real()), q_data(z.imag())}; }
-Cplx c_cal(std::complex<double> z) { return {q_cal(z.real()), q_cal(z.imag())}; }
-Cplx c_efmt(std::complex<double> z) { return {e_fmt(z.real()), e_fmt(z.imag())}; }
+int64_t q_data(double value) { return clamp_bits(value * std::ldexp(1.0, kDataW - 1), kDataW); }
+int64_t q_cal(double value) { return clamp_bits(value * std::ldexp(1.0, kDataW - 3), kDataW); }
+int64_t q_gain(double value) { return clamp_bits(value * std::ldexp(1.0, kDataW - 9), kDataW); }
+int64_t e_fmt(double value) { return clamp_bits(value * std::ldexp(1.0, 34), 32); }
+int64_t slope_fmt(double value) { return clamp_bits(value * std::ldexp(1.0, 46), 32); }
+Cplx c_data(std::complex<double> value) { return {q_data(value.real()), q_data(value.imag())}; }
+Cplx c_cal(std::complex<double> value) { return {q_cal(value.real()), q_cal(value.imag())}; }
+Cplx c_efmt(std::complex<double> value) { return {e_fmt(value.real()), e_fmt(value.imag())}; }
 
 struct CaseFailed : std::runtime_error {
   using std::runtime_error::runtime_error;
@@ -719,7 +719,7 @@ std::vector<TableEntry> analytic_tables(const Descriptor& desc, double field, do
   double detune = desc.detune_start * std::ldexp(1.0, -34);
   double phase = phase0;
   double flat_phase = phase0;
-  const std::complex<double> j(0.0, 1.0);
+  const std::complex<double> imag_unit(0.0, 1.0);
   std::vector<TableEntry> table(desc.n_tab());
   for (uint32_t index = 0; index < desc.n_tab(); ++index) {
     const bool fill = index < desc.fill_len;
@@ -728,12 +728,12 @@ std::vector<TableEntry> analytic_tables(const Descriptor& desc, double field, do
     std::complex<double> ff, sp;
     if (fill) {
       const double drive = 2.0 * field * w_half;  // U = 2 V omega_half T
-      ff = drive * std::exp(j * phase) / f_coef;
-      sp = 2.0 * field * (1.0 - std::exp(-w_half * (index + 1))) * std::exp(j * phase);
+      ff = drive * std::exp(imag_unit * phase) / f_coef;
+      sp = 2.0 * field * (1.0 - std::exp(-w_half * (index + 1))) * std::exp(imag_unit * phase);
     } else {
       if (index == desc.fill_len) flat_phase = phase;
       const std::complex<double> target = std::polar(field, flat_phase);
-      ff = target * (w_half - j * detune) / f_coef;
+      ff = target * (w_half - imag_unit * detune) / f_coef;
       sp = target;
     }
     table[index].sp = c_data(sp);

@@ -90,13 +90,13 @@ void Scoreboard::on_update(uint64_t cycle, const kudu::Cplx& dac, const kudu::Cp
   latency_max_ = std::max(latency_max_, latency);
 }
 
-void Scoreboard::on_emu_valid(uint64_t cycle, const kudu::Cplx& v) {
+void Scoreboard::on_emu_valid(uint64_t cycle, const kudu::Cplx& emu_v) {
   if (ticks_.empty()) {
     error(cycle, "emu_v_valid_o before any adc_strobe_o");
     return;
   }
   ++ticks_.back().emu_valids;
-  ticks_.back().emu_v = v;
+  ticks_.back().emu_v = emu_v;
 }
 
 void Scoreboard::on_mid(uint64_t /*cycle*/, int phase) {

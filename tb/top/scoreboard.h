@@ -119,7 +119,7 @@ class Scoreboard {
   // Observations, in cycle order.
   void on_strobe(uint64_t cycle, int64_t adc, int64_t emu_if);
   void on_update(uint64_t cycle, const kudu::Cplx& dac, const kudu::Cplx& ext);
-  void on_emu_valid(uint64_t cycle, const kudu::Cplx& v);
+  void on_emu_valid(uint64_t cycle, const kudu::Cplx& emu_v);
   void on_mid(uint64_t cycle, int phase);
   Pulse& on_trigger(uint64_t cycle, uint64_t last_strobe, uint32_t start_delay, uint64_t desc_addr,
                     bool irq_en, const PulseExpect& expect);
