@@ -16,7 +16,7 @@ in time, writes the captured drive u_k and field v_k back, writes a status
 record and raises an interrupt.
 
 The controller is the per-sample path of *Superconducting cavity driving with
-FPGA controller* (Czarski et al.), section 4.1 and Fig. 3. The emulator is its
+FPGA controller*, section 4.1 and Fig. 3. The emulator is its
 Eq. (3), the reduced cavity model seen by the controller.
 
 One clock domain (``clk_i``, 500 MHz on ASAP7), one active-low asynchronous

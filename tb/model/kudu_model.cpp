@@ -307,7 +307,7 @@ Cplx Emulator::out() const {
 // Whole per-sample path with pulse phasing (sections 7 and 8)
 // ---------------------------------------------------------------------------
 // Conventions where the specification leaves the sample-level view open:
-// - abort_from(k) suppresses samples k and later; they are still reported with
+// - abort_from(sample) suppresses that sample and later ones; they are still reported with
 //   their nominal role and index and aborted set (drive, capture, beam, sat
 //   count all off, emulator drive and beam zero, detuning held).
 // - abort_from(0) on a pulse that has not reached its first sample is a cut

@@ -53,18 +53,18 @@ struct Descriptor {
 };
 
 Descriptor decode_descriptor(const uint64_t words[16], const Config& cfg);
-// Words 13 and 14 are written as zero; both tags from d.tag.
-void encode_descriptor(const Descriptor& d, uint64_t words[16]);
+// Words 13 and 14 are written as zero; both tags from desc.tag.
+void encode_descriptor(const Descriptor& desc, uint64_t words[16]);
 
 struct FetchResult {
   bool bus_err = false, torn = false, len_err = false, align_err = false, status_ok = false;
   bool ok() const { return !bus_err && !torn && !len_err && !align_err; }
 };
 // Validation of section 8.4 (no bus error or tear here).
-FetchResult validate_descriptor(const Descriptor& d, int max_samples, int axi_aw);
+FetchResult validate_descriptor(const Descriptor& desc, int max_samples, int axi_aw);
 
 // Table and capture word packing (sections 5.2, 5.3).
-uint64_t pack_cplx(const Cplx& v);            // components sign-extended to 32-bit lanes
+uint64_t pack_cplx(const Cplx& value);            // components sign-extended to 32-bit lanes
 Cplx unpack_cplx(uint64_t word, int width);   // low width bits of each lane
 
 // ---------------------------------------------------------------------------
@@ -81,7 +81,7 @@ class Detector {  // section 6.2
  public:
   explicit Detector(const Config& cfg);
   void reset();                          // x_(n-1) = 0
-  Cplx step(int64_t x, int phase);       // returns (I, Q) of sample n
+  Cplx step(int64_t if_sample, int phase);  // returns (I, Q) of this sample
  private:
   Config cfg_;
   int64_t prev_ = 0;
@@ -160,9 +160,9 @@ class Model {
 
   // Arm a pulse whose first sample is the n-th tick from now (n >= 1: the next tick is 1).
   // The descriptor becomes active just before that tick; tables hold n_tab entries.
-  void arm_pulse(const Descriptor& d, const std::vector<TableEntry>& tables, int ticks_until_first);
-  // Suppress every sample of the armed or running pulse from sample index k on.
-  void abort_from(int k);
+  void arm_pulse(const Descriptor& desc, const std::vector<TableEntry>& tables, int ticks_until_first);
+  // Suppress every sample of the armed or running pulse from this sample index on.
+  void abort_from(int sample);
   bool pulse_running() const;   // armed or still inside fill, flattop or decay
 
   TickOut tick(const TickIn& in);   // one sample

@@ -707,8 +707,8 @@ class Bench {
 };
 
 // ---------------------------------------------------------------------------
-// Table 2 of "Superconducting cavity driving with FPGA controller" (Czarski
-// et al.): feed-forward and set-point for filling and flattop, from the
+// Table 2 of "Superconducting cavity driving with FPGA controller":
+// feed-forward and set-point for filling and flattop, from the
 // descriptor's cavity parameters, detuning by the broken line of section 6.5.
 // ---------------------------------------------------------------------------
 std::vector<TableEntry> analytic_tables(const Descriptor& desc, double field, double phase0,
