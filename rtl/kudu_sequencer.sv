@@ -194,7 +194,9 @@ module kudu_sequencer #(
   assign start_check = pre_tick_i && first_due;
   assign start_ok = (phase_q == PhWaitStart) && wait_settled_q && pf_primed_i;
   assign late_start = start_check && !start_ok;
-  assign load_active_o = start_check && start_ok;
+  // An abort seen in the load cycle itself keeps the old active set, so an
+  // aborted pulse never leaves its settings behind.
+  assign load_active_o = start_check && start_ok && !abort_now;
 
   assign sample_start = tick_i && run_q;
   assign underrun = sample_start && pop_arm_q && !pf_entry_valid_i;
