@@ -5,7 +5,7 @@ VERILATOR ?= verilator
 VJOBS ?= 2
 
 RTL_FILES := $(shell cat rtl/kudu_llrf.f)
-SV_SOURCES := $(wildcard rtl/*.sv tb/*/*.sv tb/*/*/*.sv)
+SV_SOURCES := $(wildcard rtl/*.sv tb/*/*.sv tb/*/*/*.sv flow/*/*.sv)
 
 # Verilator builds for tests: assertions on, random initial state, no -march.
 VFLAGS_TEST := --cc --exe --build --assert --no-timing -O2 \
@@ -31,6 +31,7 @@ all: lint test elab
 lint:
 	$(VERILATOR) --lint-only -Wall --top-module kudu_llrf -f rtl/kudu_llrf.f
 	slang --top kudu_llrf -Wextra -Wpedantic --error-limit 50 -f rtl/kudu_llrf.f
+	slang --top kudu_llrf -Wextra -Wpedantic --error-limit 50 -DFORMAL -DSYNTHESIS -f rtl/kudu_llrf.f
 	@for f in $(SV_SOURCES); do verible-verilog-format --verify $$f || { echo "format: $$f"; exit 1; }; done
 	@echo "lint: clean"
 

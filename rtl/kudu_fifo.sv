@@ -111,6 +111,39 @@ module kudu_fifo #(
   a_full_empty_pointers_equal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (full_o || empty_o) |-> (wr_ptr_q == rd_ptr_q));
+  // Order and data: the entry pushed while none is tracked is followed to the
+  // head, where it must show its own data after exactly the entries before it.
+  // The formal flow proves this for a freely chosen entry (kudu_formal_fifo_order).
+  logic              order_tracking_q;
+  logic [ WIDTH-1:0] order_data_q;
+  logic [CountW-1:0] order_ahead_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_tracking_q <= 1'b0;
+      order_data_q     <= '0;
+      order_ahead_q    <= '0;
+    end else if (flush_i) begin
+      order_tracking_q <= 1'b0;
+    end else if (!order_tracking_q) begin
+      if (push_accept) begin
+        order_tracking_q <= 1'b1;
+        order_data_q     <= data_i;
+        order_ahead_q    <= count_q - (pop_accept ? CountW'(1) : '0);
+      end
+    end else if (pop_accept) begin
+      if (order_ahead_q == '0) begin
+        order_tracking_q <= 1'b0;
+      end else begin
+        order_ahead_q <= order_ahead_q - CountW'(1);
+      end
+    end
+  end
+  a_tracked_entry_in_fifo :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    order_tracking_q |-> order_ahead_q < count_q);
+  a_tracked_entry_at_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    order_tracking_q && (order_ahead_q == '0) |-> data_o == order_data_q);
 `endif
 
 `ifdef FORMAL
