@@ -19,8 +19,6 @@ VRUN_ARGS := +verilator+rand+reset+2
 TESTS :=
 RUNS :=
 include $(wildcard tb/*/test.mk tb/unit/*/test.mk)
-# Sign-off targets (coverage, formal, mutants, pnr) each keep their rules in a fragment.
-include $(wildcard tb/coverage/*.mk flow/formal/*.mk tests/mutants/*.mk flow/pnr/*.mk)
 
 .PHONY: all lint test test-build elab clean $(addprefix run-,$(RUNS))
 all: lint test elab
@@ -55,6 +53,9 @@ $(BUILD)/v/$(1)/V$($(1)_TOP): $($(1)_RTL) $($(1)_CPP) $(wildcard tb/model/*.h tb
 BIN_$(1) := $(BUILD)/v/$(1)/V$($(1)_TOP)
 endef
 $(foreach t,$(TESTS),$(eval $(call verilator_bin,$(t))))
+# Sign-off targets (coverage, formal, mutants, pnr) each keep their rules in a
+# fragment, read after the test binaries are defined so they can use BIN_<bin>.
+include $(wildcard tb/coverage/*.mk flow/formal/*.mk tests/mutants/*.mk flow/pnr/*.mk)
 
 define test_run
 run-$(1): $($(1)_DEPS)

@@ -5,6 +5,7 @@
 #include <cstdarg>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <deque>
 #include <map>
 #include <memory>
@@ -14,6 +15,9 @@
 
 #include "Vkudu_tb_axi_master.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -532,5 +536,19 @@ int Bench::run() {
 
 int main(int argc, char** argv) {
   Bench bench(argc, argv);
-  return bench.run();
+#if VM_COVERAGE
+  // A coverage build writes its data on every way out: at the end of main, and
+  // from atexit when a watchdog or an RTL $fatal calls exit with the model alive.
+  // The bench owns the context; its model made it this thread's context.
+  static VerilatedContext* coverage_ctx = Verilated::threadContextp();
+  std::atexit([] {
+    if (coverage_ctx) coverage_ctx->coveragep()->write();
+  });
+#endif
+  const int status = bench.run();
+#if VM_COVERAGE
+  coverage_ctx->coveragep()->write();
+  coverage_ctx = nullptr;  // the model goes with the bench
+#endif
+  return status;
 }

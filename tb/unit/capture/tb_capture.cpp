@@ -16,6 +16,9 @@
 #include "Vkudu_capture.h"
 #include "kudu_model.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 #ifndef TB_BURST_LEN
 #define TB_BURST_LEN 8
@@ -802,6 +805,14 @@ BusProfile random_bus(Harness& harness) {
 int main(int argc, char** argv) {
   auto ctx = std::make_unique<VerilatedContext>();
   ctx->commandArgs(argc, argv);
+#if VM_COVERAGE
+  // A coverage build writes its data on every way out: at the end of main, and
+  // from atexit when a watchdog or an RTL $fatal calls exit with the model alive.
+  static VerilatedContext* coverage_ctx = ctx.get();
+  std::atexit([] {
+    if (coverage_ctx) coverage_ctx->coveragep()->write();
+  });
+#endif
   Harness harness(ctx.get());
   harness.power_up();
 
@@ -930,5 +941,9 @@ int main(int argc, char** argv) {
   std::printf("RESULT %s unit_capture BURST_LEN=%d: %ld checks, %ld cases, %ld cycles, %ld failures%s\n",
               pass ? "PASS" : "FAIL", kBurstLen, harness.checks_, harness.cases_, harness.cycle_, harness.fails_,
               exercised ? "" : ", coverage of the cases incomplete");
+#if VM_COVERAGE
+  coverage_ctx->coveragep()->write();
+  coverage_ctx = nullptr;  // the model goes with main's locals
+#endif
   return pass ? 0 : 1;
 }

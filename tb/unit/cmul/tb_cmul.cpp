@@ -2,12 +2,16 @@
 // a_r·b_i + a_i·b_r) at latency 3, the valid pipeline, corners and reset.
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <deque>
 #include <memory>
 #include <random>
 
 #include "Vkudu_tb_cmul.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -116,6 +120,14 @@ class Harness {
 int main(int argc, char** argv) {
   auto ctx = std::make_unique<VerilatedContext>();
   ctx->commandArgs(argc, argv);
+#if VM_COVERAGE
+  // A coverage build writes its data on every way out: at the end of main, and
+  // from atexit when a watchdog or an RTL $fatal calls exit with the model alive.
+  static VerilatedContext* coverage_ctx = ctx.get();
+  std::atexit([] {
+    if (coverage_ctx) coverage_ctx->coveragep()->write();
+  });
+#endif
   Harness harness(ctx.get());
   std::mt19937 rng(0x5eed0005);
   auto random_beat = [&](int valid_pct) {
@@ -151,5 +163,9 @@ int main(int argc, char** argv) {
   const bool pass = harness.fails_ == 0 && harness.products_ > 100000 && resets > 0;
   std::printf("RESULT %s unit_cmul: %ld checks, %ld products at latency %d, %d resets, %ld failures\n",
               pass ? "PASS" : "FAIL", harness.checks_, harness.products_, kLatency, resets, harness.fails_);
+#if VM_COVERAGE
+  coverage_ctx->coveragep()->write();
+  coverage_ctx = nullptr;  // the model goes with main's locals
+#endif
   return pass ? 0 : 1;
 }

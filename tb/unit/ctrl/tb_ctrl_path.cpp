@@ -1,9 +1,11 @@
 // Unit test of kudu_ctrl_path against kudu::controller(), driven as the block
 // drives it (tick every 128 cycles, detector output 2 cycles later, table pop at
 // the tick): random and directed coefficients and every saturation point,
-// fb_en/ff_en off, drive_en off, force_zero, role pass-through, reset in operation.
+// fb_en/ff_en off, drive_en off, force_zero (also held over a driving DAC load),
+// role pass-through, reset in operation.
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <deque>
 #include <memory>
 #include <random>
@@ -12,6 +14,9 @@
 #include "Vkudu_ctrl_path.h"
 #include "kudu_model.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -22,6 +27,9 @@ constexpr int kSampleDiv = 128;          // smallest legal SAMPLE_DIV: the tight
 constexpr int kDetDelay = 2;             // IF mux register + detector latency
 constexpr int kTargetLatency = 32;       // the specification's L_CTRL bound
 constexpr long kWatchdogCycles = 2000000;  // the test needs about 1.1 million
+// The DAC-load cycle (pre_update) of the specification's schedule (section 6.3),
+// counted from the tick: where the directed force_zero windows are placed.
+constexpr int kSpecLoadCycle = 17;
 
 // sample_role_t packed: active[22] first[21] slope[20:19] drive_en[18] capture[17] beam[16] index[15:0]
 constexpr uint32_t kRoleActive = 1u << 22, kRoleFirst = 1u << 21, kRoleDriveEn = 1u << 18;
@@ -45,6 +53,8 @@ struct SampleStim {
   uint32_t role = 0;             // role for this sample (from the cycle after its tick)
   bool random_role = false;      // role_i random every cycle: only the DAC-load cycle may count
   int abort_offset = -1;         // cycle offset of an abort seen by the sequencer, -1 none
+  int force_from = -1;           // force_zero_i held high over these offsets, the role kept
+  int force_to = -1;
   int reset_offset = -1;         // cycle offset of rst_ni falling, -1 none
   int reset_cycles = 0;
 };
@@ -59,6 +69,7 @@ struct Coverage {
   long samples = 0, y_sat = 0, e_sat = 0, w_sat = 0, u_sat = 0, sat_counted = 0, sat_masked = 0;
   long fb_off = 0, ff_off = 0, drive_off = 0, forced = 0, random_role = 0, resets = 0;
   long gain_over_200 = 0, cal_over_2 = 0;
+  long forced_at_load = 0;  // DAC loads of a drive_en role with force_zero_i high
 };
 
 bool at_rail(int64_t value) { return value == kFs - 1 || value == -kFs; }
@@ -205,7 +216,10 @@ class Harness {
     uint32_t role = aborted_ ? 0 : role_now_;
     if (stim && stim->random_role && !aborted_) role = rng_() & kRoleMask;
     dut_->role_i = role;
-    dut_->force_zero_i = force_zero_;
+    // force_zero_i is a level: it wins over whatever the role says (spec 6.3, 10).
+    const bool force_held = stim && offset >= stim->force_from && offset <= stim->force_to;
+    const bool force_now = force_zero_ || force_held;
+    dut_->force_zero_i = force_now;
     dut_->eval();
 
     // --- outputs of this cycle ---
@@ -230,6 +244,12 @@ class Harness {
         if (sample.result.sat && !drive_en) ++cov_.sat_masked;
         if (!drive_en) ++cov_.drive_off;
         if (!load_force_zero_) expected_dac_ = drive_en ? sample.result.u : kudu::Cplx{};
+        if (load_force_zero_ && drive_en) {
+          // A driving sample loaded under force_zero: the DAC must not show it.
+          ++cov_.forced_at_load;
+          expect(dut_->dac_i_o == 0 && dut_->dac_q_o == 0,
+                 "force_zero_i high in a drive_en DAC-load cycle keeps the DAC at zero");
+        }
         if (y != sample.result.y || (dut_->sat_o != 0) != (sample.result.sat && drive_en)) report(sample);
         last_sample_ = sample;
       }
@@ -253,9 +273,9 @@ class Harness {
     if (pre_update_seen_) {
       pre_cycle_ = cycle_;
       load_role_ = role;
-      load_force_zero_ = force_zero_;
+      load_force_zero_ = force_now;
     }
-    last_force_zero_ = force_zero_;
+    last_force_zero_ = force_now;
     clock();
   }
 
@@ -376,6 +396,14 @@ std::vector<std::pair<kudu::Descriptor, std::pair<kudu::TableEntry, kudu::Cplx>>
 int main(int argc, char** argv) {
   auto ctx = std::make_unique<VerilatedContext>();
   ctx->commandArgs(argc, argv);
+#if VM_COVERAGE
+  // A coverage build writes its data on every way out: at the end of main, and
+  // from atexit when the watchdog or an RTL $fatal calls exit with the model alive.
+  static VerilatedContext* coverage_ctx = ctx.get();
+  std::atexit([] {
+    if (coverage_ctx) coverage_ctx->coveragep()->write();
+  });
+#endif
   Harness harness(ctx.get());
   Stimulus stim_gen(0x5eed0008);
   harness.power_up();
@@ -393,6 +421,34 @@ int main(int argc, char** argv) {
       s.role = role_word(true, true, 1, pass == 0, true, false, 0);
       harness.run_sample(s);
     }
+  }
+
+  // force_zero_i held over the DAC-load cycle of a driving sample, the role left
+  // as it is: the DAC stays zero through that update and until the next one.
+  // Each corner is a three-sample pulse (drive, forced, drive), so the DAC has a
+  // value to lose when force_zero rises and shows the next sample again after.
+  const int force_windows[][2] = {{1, kSampleDiv - 1},
+                                  {kSpecLoadCycle - 2, kSpecLoadCycle + 2},
+                                  {kSpecLoadCycle, kSpecLoadCycle},
+                                  {kSpecLoadCycle - 1, kSpecLoadCycle + 1}};
+  int force_cases = 0;
+  for (const auto& corner : corner_cases()) {
+    const auto& window = force_windows[force_cases % 4];
+    for (int sample = 0; sample < 3; ++sample) {
+      SampleStim s;
+      s.start_pulse = sample == 0;
+      s.active = corner.first;
+      s.pop = true;
+      s.entry = corner.second.first;
+      s.iq = corner.second.second;
+      s.role = role_word(true, sample == 0, 1, true, true, false, sample);
+      if (sample == 1) {
+        s.force_from = window[0];
+        s.force_to = window[1];
+      }
+      harness.run_sample(s);
+    }
+    ++force_cases;
   }
 
   // Random pulses: table samples then decay samples, idle samples between pulses;
@@ -446,16 +502,23 @@ int main(int argc, char** argv) {
   const int latency = harness.latency();
   std::printf("MEASURED strobe_to_dac_cycles=%d (target <= %d)\n", latency, kTargetLatency);
   std::printf("MEASURED ctrl_samples=%ld y_sat=%ld e_sat=%ld w_sat=%ld u_sat=%ld sat_counted=%ld sat_masked=%ld "
-              "fb_off=%ld ff_off=%ld drive_off=%ld aborts=%ld random_role=%ld resets=%ld gain_over_200=%ld\n",
+              "fb_off=%ld ff_off=%ld drive_off=%ld aborts=%ld random_role=%ld resets=%ld gain_over_200=%ld "
+              "forced_drive_loads=%ld\n",
               cov.samples, cov.y_sat, cov.e_sat, cov.w_sat, cov.u_sat, cov.sat_counted, cov.sat_masked, cov.fb_off,
-              cov.ff_off, cov.drive_off, cov.forced, cov.random_role, cov.resets, cov.gain_over_200);
+              cov.ff_off, cov.drive_off, cov.forced, cov.random_role, cov.resets, cov.gain_over_200,
+              cov.forced_at_load);
   const bool covered = cov.y_sat > 5 && cov.e_sat > 5 && cov.w_sat > 50 && cov.u_sat > 50 && cov.sat_counted > 50 &&
                        cov.sat_masked > 5 && cov.fb_off > 50 && cov.ff_off > 50 && cov.forced > 10 &&
-                       cov.random_role > 50 && cov.resets >= 5 && harness.updates_ > 3000;
+                       cov.random_role > 50 && cov.resets >= 5 && harness.updates_ > 3000 &&
+                       cov.forced_at_load >= force_cases;
   const bool latency_ok = harness.latency_known() && latency <= kTargetLatency;
   const bool pass = harness.fails_ == 0 && covered && latency_ok;
   std::printf("RESULT %s unit_ctrl: %ld checks, %ld DAC updates, latency %d cycles, %ld failures%s%s\n",
               pass ? "PASS" : "FAIL", harness.checks_, harness.updates_, latency, harness.fails_,
               covered ? "" : ", coverage goals missed", latency_ok ? "" : ", latency above target");
+#if VM_COVERAGE
+  ctx->coveragep()->write();
+  coverage_ctx = nullptr;  // the model goes with main's locals
+#endif
   return pass ? 0 : 1;
 }

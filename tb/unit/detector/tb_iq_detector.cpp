@@ -3,12 +3,16 @@
 // history across gaps, latency 1, reset in operation.
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <memory>
 #include <random>
 
 #include "Vkudu_iq_detector.h"
 #include "kudu_model.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -106,6 +110,14 @@ class Harness {
 int main(int argc, char** argv) {
   auto ctx = std::make_unique<VerilatedContext>();
   ctx->commandArgs(argc, argv);
+#if VM_COVERAGE
+  // A coverage build writes its data on every way out: at the end of main, and
+  // from atexit when a watchdog or an RTL $fatal calls exit with the model alive.
+  static VerilatedContext* coverage_ctx = ctx.get();
+  std::atexit([] {
+    if (coverage_ctx) coverage_ctx->coveragep()->write();
+  });
+#endif
   Harness harness(ctx.get());
   std::mt19937 rng(0x5eed0007);
   const int64_t corners[] = {-kFullScale, -kFullScale + 1, kFullScale - 1, 0, 1, -1, kFullScale / 2};
@@ -160,5 +172,9 @@ int main(int argc, char** argv) {
   const bool pass = harness.fails_ == 0 && covered;
   std::printf("RESULT %s unit_detector: %ld checks, %ld samples, %d resets, %ld failures\n",
               pass ? "PASS" : "FAIL", harness.checks_, harness.samples_, resets, harness.fails_);
+#if VM_COVERAGE
+  coverage_ctx->coveragep()->write();
+  coverage_ctx = nullptr;  // the model goes with main's locals
+#endif
   return pass ? 0 : 1;
 }

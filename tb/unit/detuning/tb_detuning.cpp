@@ -3,12 +3,16 @@
 // to the full 32-bit range, saturation at both 48-bit limits, reset in operation.
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <memory>
 #include <random>
 
 #include "Vkudu_detuning.h"
 #include "kudu_model.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -121,6 +125,14 @@ class Harness {
 int main(int argc, char** argv) {
   auto ctx = std::make_unique<VerilatedContext>();
   ctx->commandArgs(argc, argv);
+#if VM_COVERAGE
+  // A coverage build writes its data on every way out: at the end of main, and
+  // from atexit when a watchdog or an RTL $fatal calls exit with the model alive.
+  static VerilatedContext* coverage_ctx = ctx.get();
+  std::atexit([] {
+    if (coverage_ctx) coverage_ctx->coveragep()->write();
+  });
+#endif
   Harness harness(ctx.get());
   std::mt19937_64 rng(0x5eed0009);
   auto uniform = [&](int64_t lo, int64_t hi) { return std::uniform_int_distribution<int64_t>(lo, hi)(rng); };
@@ -201,5 +213,9 @@ int main(int argc, char** argv) {
   const bool pass = harness.fails_ == 0 && covered;
   std::printf("RESULT %s unit_detuning: %ld checks, %ld samples, %ld failures%s\n", pass ? "PASS" : "FAIL",
               harness.checks_, cov.samples, harness.fails_, covered ? "" : ", coverage goals missed");
+#if VM_COVERAGE
+  coverage_ctx->coveragep()->write();
+  coverage_ctx = nullptr;  // the model goes with main's locals
+#endif
   return pass ? 0 : 1;
 }

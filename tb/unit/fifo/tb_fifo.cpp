@@ -3,12 +3,16 @@
 // reset in the middle of traffic; last, push while full and pop while empty ignored.
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <deque>
 #include <memory>
 #include <random>
 
 #include "Vkudu_tb_fifo.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -170,6 +174,14 @@ class Harness {
 int main(int argc, char** argv) {
   auto ctx = std::make_unique<VerilatedContext>();
   ctx->commandArgs(argc, argv);
+#if VM_COVERAGE
+  // A coverage build writes its data on every way out: at the end of main, and
+  // from atexit when a watchdog or an RTL $fatal calls exit with the model alive.
+  static VerilatedContext* coverage_ctx = ctx.get();
+  std::atexit([] {
+    if (coverage_ctx) coverage_ctx->coveragep()->write();
+  });
+#endif
   Harness harness(ctx.get());
   std::mt19937_64 rng(0x5eed0004);
   Ops ops[2];
@@ -262,5 +274,9 @@ int main(int argc, char** argv) {
   std::printf("RESULT %s unit_fifo: %ld checks, %d resets in operation, %ld failures%s\n",
               pass ? "PASS" : "FAIL", harness.checks_, resets, harness.fails_,
               covered ? "" : ", coverage goals missed");
+#if VM_COVERAGE
+  coverage_ctx->coveragep()->write();
+  coverage_ctx = nullptr;  // the model goes with main's locals
+#endif
   return pass ? 0 : 1;
 }

@@ -2,6 +2,7 @@
 // latency 2 with a new operand pair each cycle, corners, random and exhaustive.
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <deque>
 #include <functional>
 #include <memory>
@@ -10,6 +11,9 @@
 
 #include "Vkudu_tb_mul.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -90,6 +94,14 @@ class Harness {
 int main(int argc, char** argv) {
   auto ctx = std::make_unique<VerilatedContext>();
   ctx->commandArgs(argc, argv);
+#if VM_COVERAGE
+  // A coverage build writes its data on every way out: at the end of main, and
+  // from atexit when a watchdog or an RTL $fatal calls exit with the model alive.
+  static VerilatedContext* coverage_ctx = ctx.get();
+  std::atexit([] {
+    if (coverage_ctx) coverage_ctx->coveragep()->write();
+  });
+#endif
   using D = Vkudu_tb_mul;
   Harness harness(ctx.get(), {
                                  {"18x18", 18, 18, [](D& d) { return d.p18x18_o; }},
@@ -130,5 +142,9 @@ int main(int argc, char** argv) {
   const bool pass = harness.fails_ == 0 && harness.checks_ > 1000000;
   std::printf("RESULT %s unit_mul: %ld product checks at latency %d, %ld failures\n",
               pass ? "PASS" : "FAIL", harness.checks_, kLatency, harness.fails_);
+#if VM_COVERAGE
+  coverage_ctx->coveragep()->write();
+  coverage_ctx = nullptr;  // the model goes with main's locals
+#endif
   return pass ? 0 : 1;
 }

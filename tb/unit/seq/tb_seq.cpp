@@ -5,6 +5,7 @@
 #include <cstdarg>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <deque>
 #include <map>
 #include <memory>
@@ -14,6 +15,9 @@
 
 #include "Vkudu_tb_seq.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -59,7 +63,9 @@ enum class Outcome { Accept, LenErr, AlignErr, LenAlignErr, BusErr, Torn };
 enum class Timing { OnTime, LateNotAccepted, LateNotPrimed };
 enum class Cause { None, Underrun, RdErr, CapWrErr, CapOverflow, Interlock };
 enum class Where { Fetch, WaitStart, Sample };
-enum class Offset { Random, BeforeLoad, AtLoad };
+// Where in its sample a cause falls: anywhere, the cycle before the DAC-load cycle,
+// the DAC-load cycle itself, or the DAC-update cycle right after it.
+enum class Offset { Random, BeforeLoad, AtLoad, AtUpdate };
 
 const char* cause_name(Cause cause) {
   switch (cause) {
@@ -100,6 +106,7 @@ struct Scenario {
   Offset offset = Offset::Random;
   bool drain_rd_err = false, drain_wr_err = false, drain_other = false;
   int busy_trigs = 0;
+  bool after_last_load = false;  // the cause falls in the last sample's DAC-update cycle
   bool trig_flood = false, hold_trigger = false;
   bool cfg_churn = false, ack_storm = false, stat_err = false;
   long reset_after = -1;  // cycles after the trigger edge; -1: no reset
@@ -204,6 +211,11 @@ class Bench {
   std::vector<Scenario> directed();
   Scenario random_scenario();
 
+ public:
+  VerilatedContext* context() { return ctx_.get(); }
+
+ private:
+
   std::unique_ptr<VerilatedContext> ctx_;
   std::unique_ptr<Vkudu_tb_seq> dut_;
   std::mt19937_64 rng_;
@@ -238,6 +250,7 @@ class Bench {
   int pulses_ = 0, done_pulses_ = 0, skipped_pulses_ = 0, aborted_pulses_ = 0, resets_ = 0;
   int stat_writes_ = 0, irqs_ = 0;
   long ign_max_ = 0;
+  int after_last_load_planned_ = 0, after_last_load_checked_ = 0;
 };
 
 Bench::Bench(int argc, char** argv) : ctx_(new VerilatedContext), rng_(0x5e9u) {
@@ -390,6 +403,7 @@ void Bench::on_fetch_start() {
       long offset;
       if (off == Offset::BeforeLoad || (off == Offset::AtLoad && last)) offset = kUpdLoad - 1;
       else if (off == Offset::AtLoad) offset = kUpdLoad;
+      else if (off == Offset::AtUpdate) offset = kCtrlLatency;
       else offset = last ? rnd(1, kUpdLoad - 1) : rnd(1, kDiv - 2);
       pl.cause_at = pl.tick_of(k) + offset;
     }
@@ -530,6 +544,18 @@ void Bench::on_completion() {
   if (pl.fetch_abort_needed && pl.fetch_starts > 0)
     check(pl.fetch_abort_in_time, "abort during the fetch without fetch_abort_o");
   if (pl.accepted) check(pl.pf_starts == 1, "prefetch starts %d, expected 1", pl.pf_starts);
+  if (sc.after_last_load) {
+    // Spec 8.1: an abort after the last sample's DAC-load cycle counts as aborted,
+    // not done, with abort_index = n_all (fill + flattop + decay).
+    ++after_last_load_checked_;
+    const uint32_t n_all = sc.desc.n_all();
+    check(pl.cause_at == pl.last_update(), "the cause did not fall in the last DAC-update cycle");
+    check((d->st_flags_o & (1u << SfAborted)) && !(d->st_flags_o & (1u << SfDone)) &&
+              d->st_abort_index_o == n_all,
+          "abort after the last DAC load: flags 0x%04x abort_index %u, expected aborted, not done, "
+          "index %u",
+          d->st_flags_o, d->st_abort_index_o, n_all);
+  }
   if (pl.flags & (1u << SfSkipped)) ++skipped_pulses_;
   if (pl.normal_end) ++done_pulses_;
   ign_max_ = std::max<long>(ign_max_, pl.ign);
@@ -1160,6 +1186,34 @@ std::vector<Scenario> Bench::directed() {
       }
     }
   }
+  // A cause in the DAC-update cycle of the last sample, the cycle after its
+  // DAC-load cycle: the pulse still counts as aborted, with abort_index = n_all.
+  // The last sample is decay, flattop (driving, so its saturation still counts)
+  // or the one sample of a pulse.
+  const uint32_t last_lens[][3] = {{3, 4, 2}, {3, 4, 0}, {0, 0, 1}, {2, 0, 0}};
+  for (Cause cause : {Cause::RdErr, Cause::CapWrErr, Cause::CapOverflow, Cause::Interlock}) {
+    for (auto& len : last_lens) {
+      Scenario sc = base("abort_after_last_load");
+      sc.desc.fill = len[0];
+      sc.desc.flat = len[1];
+      sc.desc.decay = len[2];
+      sc.cause = cause;
+      sc.cause_sample = static_cast<int>(sc.desc.n_all()) - 1;
+      sc.offset = Offset::AtUpdate;
+      sc.after_last_load = true;
+      sc.sat_prob = 0.5;
+      list.push_back(sc);
+      ++after_last_load_planned_;
+    }
+  }
+  // The same cycle of an earlier sample: the sample shows, the next is suppressed.
+  for (int sample : {0, 3, 7}) {
+    Scenario sc = base("abort_at_update");
+    sc.cause = Cause::Interlock;
+    sc.cause_sample = sample;
+    sc.offset = Offset::AtUpdate;
+    list.push_back(sc);
+  }
   // Underrun, including the last flattop sample.
   for (int sample : {1, 2, 3, 6}) {
     Scenario sc = base("underrun");
@@ -1319,7 +1373,10 @@ int Bench::run() {
               kForceZeroLatency);
   std::printf("MEASURED seq_irq_after_ready_max %ld cycles\n", irq_after_ready_max_);
   std::printf("MEASURED seq_ignored_triggers_max_in_a_pulse %ld\n", ign_max_);
-  bool pass = fails_ == 0 && next == plan.size() && checks_ > 100000 && !watchdog;
+  std::printf("MEASURED seq_aborts_after_last_load %d of %d planned\n", after_last_load_checked_,
+              after_last_load_planned_);
+  bool pass = fails_ == 0 && next == plan.size() && checks_ > 100000 && !watchdog &&
+              after_last_load_planned_ > 0 && after_last_load_checked_ == after_last_load_planned_;
   std::printf("RESULT unit_seq %s: %ld checks, %ld failed, %zu of %zu scenarios, %ld cycles\n",
               pass ? "PASS" : "FAIL", checks_, fails_, next, plan.size(), cyc_);
   return pass ? 0 : 1;
@@ -1329,5 +1386,18 @@ int Bench::run() {
 
 int main(int argc, char** argv) {
   Bench bench(argc, argv);
-  return bench.run();
+#if VM_COVERAGE
+  // A coverage build writes its data on every way out: at the end of main, and
+  // from atexit when an RTL $fatal calls exit with the model alive.
+  static VerilatedContext* coverage_ctx = bench.context();
+  std::atexit([] {
+    if (coverage_ctx) coverage_ctx->coveragep()->write();
+  });
+#endif
+  const int status = bench.run();
+#if VM_COVERAGE
+  bench.context()->coveragep()->write();
+  coverage_ctx = nullptr;  // the model goes with the bench
+#endif
+  return status;
 }
