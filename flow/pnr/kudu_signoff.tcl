@@ -1,0 +1,86 @@
+# Sign-off figures of the finished layout, per corner, on extracted parasitics: worst setup and
+# hold slack at WC and BC, the failing paths if any, and nets that have pins but no wire.
+# Run through the stock flow's "run" target; prints KUDU lines that flow/pnr/pnr_check.py reads.
+# KUDU_ODB, KUDU_SDC and KUDU_ESTIMATE let it look at an earlier stage; the checker rejects that.
+source $::env(SCRIPTS_DIR)/load.tcl
+set kudu_odb [expr {[info exists ::env(KUDU_ODB)] ? $::env(KUDU_ODB) : "6_final.odb"}]
+set kudu_sdc [expr {[info exists ::env(KUDU_SDC)] ? $::env(KUDU_SDC) : "6_final.sdc"}]
+load_design $kudu_odb $kudu_sdc
+set_propagated_clock [all_clocks]
+
+# Slack on the extracted SPEF only: an estimate would not be sign-off.
+set kudu_spef $::env(RESULTS_DIR)/6_final.spef
+if { [file exists $kudu_spef] } {
+  read_spef $kudu_spef
+  puts "KUDU parasitics spef"
+} elseif { [info exists ::env(KUDU_ESTIMATE)] } {
+  estimate_parasitics -placement
+  puts "KUDU parasitics placement_estimate"
+} else {
+  puts "KUDU error no 6_final.spef"
+}
+
+# The stated clock, and delays on every port: check_setup writes nothing when all is constrained.
+foreach clock [all_clocks] {
+  puts "KUDU clock [get_full_name $clock] period [get_property $clock period]"
+}
+set setup_report $::env(REPORTS_DIR)/kudu_check_setup.rpt
+check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints -no_clock \
+  -multiple_clock -loops -generated_clocks > $setup_report
+set report_file [open $setup_report]
+set constraint_issues 0
+foreach line [split [read $report_file] "\n"] {
+  if { [string trim $line] != "" } {
+    incr constraint_issues
+    puts "KUDU constraint_issue $line"
+  }
+}
+close $report_file
+puts "KUDU constraint_issues $constraint_issues"
+
+proc kudu_worst_slack { scene delay } {
+  set worst ""
+  foreach path_end [find_timing_paths -path_delay $delay -scenes [get_scenes $scene]] {
+    set slack [$path_end slack]
+    if { $worst == "" || $slack < $worst } {
+      set worst $slack
+    }
+  }
+  if { $worst == "" } {
+    return "none"
+  }
+  return [sta::format_time $worst 3]
+}
+
+foreach scene $::env(CORNERS) {
+  puts "KUDU slack $scene setup [kudu_worst_slack $scene max]"
+  puts "KUDU slack $scene hold [kudu_worst_slack $scene min]"
+  # The worst paths of each kind, kept in the log for whoever has to fix them.
+  foreach delay {max min} {
+    puts "KUDU paths $scene $delay"
+    report_checks -path_delay $delay -scenes [get_scenes $scene] -group_path_count 3 \
+      -sort_by_slack -fields {slew cap fanout} -format full_clock_expanded
+  }
+}
+
+# A signal net with two or more pins and no routed wire is unrouted.
+set unrouted 0
+set signal_nets 0
+foreach net [[ord::get_db_block] getNets] {
+  if { [$net isSpecial] || [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  set pins [expr { [llength [$net getITerms]] + [llength [$net getBTerms]] }]
+  if { $pins < 2 } {
+    continue
+  }
+  incr signal_nets
+  if { [$net getWire] == "NULL" } {
+    incr unrouted
+    if { $unrouted <= 20 } {
+      puts "KUDU unrouted_net [$net getName]"
+    }
+  }
+}
+puts "KUDU nets signal $signal_nets unrouted $unrouted"
+puts "KUDU done"
