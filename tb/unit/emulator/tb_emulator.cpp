@@ -3,7 +3,8 @@
 // first sample, pulses back to back, state saturation, reset in operation; update
 // time; decay envelopes (TESLA, and a host-programmed exact-exponential decay).
 // With +trace=<file> it also writes the RTL's output trace for the double-precision
-// check (TESLA and random sets only).
+// check (TESLA and random sets only). STATE_W is a build parameter (TB_STATE_W, with
+// the same -GSTATE_W); the envelope checks hold at the default 32 only.
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -19,7 +20,16 @@
 
 namespace {
 
-constexpr int kDataW = 18, kStateW = 32;
+#ifndef TB_STATE_W
+#define TB_STATE_W 32
+#endif
+
+constexpr int kDataW = 18, kStateW = TB_STATE_W;
+static_assert(kStateW >= kDataW + 2 && kStateW <= 32, "STATE_W outside the specification's range");
+// The decay envelopes rest on the guard bits of the default STATE_W (specification
+// section 6.4): with fewer the decay stalls above one output LSB, so at other widths
+// the test checks the RTL against the model bit for bit and reports the envelopes only.
+constexpr bool kEnvelopeChecks = kStateW == 32;
 constexpr int64_t kFs = int64_t{1} << (kDataW - 1);
 constexpr uint32_t kMask = (1u << kDataW) - 1;
 constexpr int kSampleDiv = 128;            // upd_i every 128 cycles
@@ -410,7 +420,14 @@ int main(int argc, char** argv) {
     }
     std::fprintf(trace, "# kudu_emulator RTL output, DATA_W %d, STATE_W %d: TESLA set and random sets\n", kDataW, kStateW);
   }
-  const char* run_name = trace ? "unit_emulator_dp" : (require_exp ? "unit_emulator_decay_exp" : "unit_emulator");
+  const std::string width_run = "unit_emulator_w" + std::to_string(kStateW);
+  if (!kEnvelopeChecks && (trace || require_exp)) {
+    std::printf("RESULT FAIL %s: +trace and +decay_exp need STATE_W = 32\n", width_run.c_str());
+    return 1;
+  }
+  const char* run_name = trace ? "unit_emulator_dp"
+                               : (require_exp ? "unit_emulator_decay_exp"
+                                              : (kEnvelopeChecks ? "unit_emulator" : width_run.c_str()));
 
   Harness harness(ctx.get(), trace);
   std::mt19937_64 rng(0x5eed000a);
@@ -452,11 +469,13 @@ int main(int argc, char** argv) {
   std::printf("MEASURED emu_update_cycles=%d (target <= %d)\n", st.max_update, kTargetUpdate);
   std::printf("MEASURED emu_samples=%ld pulses=%ld firsts=%ld beam_samples=%ld state_sat_samples=%ld out_sat_samples=%ld resets=%ld update_min=%d\n",
               st.samples, st.pulses, st.firsts, st.beam_samples, st.state_sat, st.out_sat, st.resets, st.min_update);
-  std::printf("MEASURED tesla_decay_vs_exp_lsb=%.3f model_decay_vs_exp_lsb=%.3f tesla_decay_vs_geometric_lsb=%.3f points=%ld (target <= 1)\n",
-              st.decay_vs_exp_lsb, st.model_decay_vs_exp_lsb, st.decay_vs_geometric_lsb, st.decay_points);
+  const char* envelope_target = kEnvelopeChecks ? "(target <= 1)" : "(not checked at this STATE_W)";
+  std::printf("MEASURED tesla_decay_vs_exp_lsb=%.3f model_decay_vs_exp_lsb=%.3f tesla_decay_vs_geometric_lsb=%.3f points=%ld %s\n",
+              st.decay_vs_exp_lsb, st.model_decay_vs_exp_lsb, st.decay_vs_geometric_lsb, st.decay_points,
+              envelope_target);
   if (!trace) {
-    std::printf("MEASURED host_rule_decay_vs_exp_lsb=%.3f (target <= 1) model=%.3f w_half_t=%lld v0=%.1f last=%.1f points=%ld\n",
-                st.host_rule_vs_exp_lsb, st.model_host_rule_vs_exp_lsb,
+    std::printf("MEASURED host_rule_decay_vs_exp_lsb=%.3f %s model=%.3f w_half_t=%lld v0=%.1f last=%.1f points=%ld\n",
+                st.host_rule_vs_exp_lsb, envelope_target, st.model_host_rule_vs_exp_lsb,
                 (long long)host_rule_decay_set().desc.w_half_t, st.host_rule_v0_lsb, st.host_rule_last_lsb,
                 st.host_rule_points);
   }
@@ -464,13 +483,14 @@ int main(int argc, char** argv) {
   // would be vacuous.
   const bool host_rule_real = st.host_rule_points == 5000 && st.host_rule_v0_lsb > 0.75 * kFs &&
                               st.host_rule_v0_lsb < 0.85 * kFs && st.host_rule_last_lsb < 0.01 * st.host_rule_v0_lsb;
-  const bool host_rule_ok = trace || (host_rule_real && st.host_rule_vs_exp_lsb <= 1.0);
+  const bool host_rule_ok = trace || (host_rule_real && (!kEnvelopeChecks || st.host_rule_vs_exp_lsb <= 1.0));
   const bool covered = st.pulses >= 21 && st.beam_samples > 100 && (trace || (st.state_sat > 10 && st.resets >= 3));
   const bool update_ok = st.max_update > 0 && st.max_update <= kTargetUpdate;
   // The envelope check belongs to the bit-true run; the trace run leaves the
   // comparison with double precision to the dp check.
   const bool exp_ok = !require_exp || st.decay_vs_exp_lsb <= 1.0;
-  const bool decay_ok = trace || (st.decay_points > 100 && exp_ok && st.decay_vs_geometric_lsb <= 1.0);
+  const bool decay_ok =
+      trace || (st.decay_points > 100 && (!kEnvelopeChecks || (exp_ok && st.decay_vs_geometric_lsb <= 1.0)));
   const bool pass = harness.fails_ == 0 && covered && update_ok && decay_ok && host_rule_ok;
   std::printf("RESULT %s %s: %ld checks, %ld samples in %ld pulses, update %d cycles, %ld failures%s%s%s%s\n",
               pass ? "PASS" : "FAIL", run_name, harness.checks_, st.samples, st.pulses, st.max_update, harness.fails_,

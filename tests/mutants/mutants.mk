@@ -1,0 +1,14 @@
+# make mutants: the one-line faults of tests/mutants/mutants.tsv, each applied to its own
+# copy of the repository under $(BUILD)/mutants/ and run against its named test run.
+MUTANT_JOBS ?= 4
+MUTANT_TIMEOUT ?= 900
+MUTANTS ?=
+
+.PHONY: mutants mutants-print-deps
+mutants:
+	python3 tests/mutants/run_mutants.py run --build $(BUILD) --jobs $(MUTANT_JOBS) \
+	  --timeout $(MUTANT_TIMEOUT) $(if $(MUTANTS),--only $(MUTANTS))
+
+# The runner asks each copy which files a run needs, to build them apart from running.
+mutants-print-deps:
+	@echo $($(MUTANT_RUN)_DEPS)

@@ -1,0 +1,278 @@
+#!/usr/bin/env python3
+# Mutation sign-off: applies each one-line fault of mutants.tsv to its own copy of
+# the repository, runs the named test run there and counts it killed only on a test
+# failure; a survivor is resolved only by its eqy proof passing or by a written waiver.
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+REPO = os.path.dirname(os.path.dirname(HERE))
+
+# The units of the draw and their kind; the top (wiring), the package and the
+# storage wrapper are not drawn from.
+UNIT_KIND = {
+    "kudu_sequencer.sv": "control", "kudu_desc_fetch.sv": "control",
+    "kudu_prefetch.sv": "control", "kudu_capture.sv": "control",
+    "kudu_axi_master.sv": "control", "kudu_sample_timer.sv": "control",
+    "kudu_fifo.sv": "control", "kudu_sync.sv": "control",
+    "kudu_ctrl_path.sv": "datapath", "kudu_cmul.sv": "datapath",
+    "kudu_mul.sv": "datapath", "kudu_round_sat.sv": "datapath",
+    "kudu_iq_detector.sv": "datapath", "kudu_emulator.sv": "datapath",
+    "kudu_detuning.sv": "datapath",
+}
+DECL = re.compile(r"^(logic|wire|reg|int|localparam|parameter|typedef|genvar|input|output|"
+                  r"inout|function|endfunction|(kudu_pkg::)?\w+_[et]\s+\w)\b")
+EXPR = re.compile(r"(<=|[^=!<>]=[^=]|\bif \(|\bcase \(|\breturn\b|\?)")
+
+# A kill needs evidence of a test verdict in the run's output.
+KILL_EVIDENCE = re.compile(r"^RESULT .*FAIL|Assertion failed|watchdog",
+                           re.IGNORECASE | re.MULTILINE)
+
+
+def candidates():
+    """Lines a fault may be planted on: statements with an expression, outside
+    the module header (parameter and port lists), outside `ifndef SYNTHESIS
+    assertion blocks, not comments, not declarations, not instance connections,
+    not elaboration-time parameter checks, and unique within their file."""
+    rows = []
+    for name in sorted(UNIT_KIND):
+        path = os.path.join(REPO, "rtl", name)
+        text = open(path).read()
+        in_header = in_assert = False
+        for number, line in enumerate(text.splitlines(), 1):
+            code = line.split("//")[0].strip()
+            if line.startswith("module "):
+                in_header = True
+            if in_header:
+                in_header = not code.startswith(");")
+                continue
+            if code.startswith("`ifndef SYNTHESIS"):
+                in_assert = True
+            if in_assert:
+                in_assert = not code.startswith("`endif")
+                continue
+            if not code or code.startswith("/*") or code.startswith("."):
+                continue
+            if DECL.match(code) or "$fatal" in code or "g_bad" in code:
+                continue
+            if not EXPR.search(code) or text.count(line.strip()) != 1:
+                continue
+            rows.append(f"rtl/{name}\t{UNIT_KIND[name]}\t{number}\t{line.strip()}")
+    print("\n".join(rows))
+
+
+COLUMNS = ["id", "file", "old", "new", "kind", "run", "equivalent", "waiver"]
+MAX_WAIVED = 2  # the requirement's limit on survivors resolved by a written reason alone
+DRAW_SIZE = {"control": 15, "datapath": 15}
+
+
+def read_table(path):
+    """Rows of mutants.tsv with the table's own consistency checks: the draw's
+    size and mix, one resolution at most per row, a named proof file that exists,
+    and no more waivers than the requirement allows."""
+    rows, problems = [], []
+    for line in open(path):
+        if line.startswith("#") or not line.strip():
+            continue
+        fields = line.rstrip("\n").split("\t")
+        if fields[0] == "id":
+            if fields != COLUMNS:
+                sys.exit(f"mutants.tsv: header is {fields}, expected {COLUMNS}")
+            continue
+        if len(fields) < 6 or len(fields) > len(COLUMNS):
+            sys.exit(f"mutants.tsv: bad row: {line!r}")
+        row = dict(zip(COLUMNS, fields + [""] * (len(COLUMNS) - len(fields))))
+        if row["kind"] not in DRAW_SIZE:
+            problems.append(f"{row['id']}: kind {row['kind']!r}")
+        if row["equivalent"] and row["waiver"]:
+            problems.append(f"{row['id']}: both an equivalence proof and a waiver")
+        if row["equivalent"] and not os.path.isfile(os.path.join(HERE, row["equivalent"])):
+            problems.append(f"{row['id']}: proof file {row['equivalent']} missing")
+        rows.append(row)
+    for kind, size in DRAW_SIZE.items():
+        drawn = sum(r["kind"] == kind for r in rows)
+        if drawn != size:
+            problems.append(f"{drawn} {kind} rows, the draw has {size}")
+    waivers = sum(bool(r["waiver"]) for r in rows)
+    if waivers > MAX_WAIVED:
+        problems.append(f"{waivers} waivers, at most {MAX_WAIVED} allowed")
+    return rows, problems
+
+
+def copy_tree(dest):
+    """The working tree without build output or git metadata."""
+    if os.path.exists(dest):
+        shutil.rmtree(dest)
+    shutil.copytree(REPO, dest, symlinks=True,
+                    ignore=lambda d, names: [n for n in names if d == REPO and n in ("build", ".git")])
+
+
+def run_logged(cmd, cwd, log, timeout):
+    with open(log, "w") as out:
+        try:
+            return subprocess.run(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                  timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            return None
+
+
+def build_and_run(work, run, timeout):
+    """Returns (verdict, detail): pass, fail (with test evidence), build_error,
+    timeout or fail_unclassified."""
+    deps = subprocess.run(["make", "-s", "--no-print-directory", "BUILD=build",
+                           f"mutants-print-deps", f"MUTANT_RUN={run}"], cwd=work,
+                          capture_output=True, text=True).stdout.split()
+    if not deps:
+        return "build_error", f"run {run} unknown"
+    build_log = os.path.join(work, "mutant_build.log")
+    rc = run_logged(["make", "--no-print-directory", "BUILD=build"] + deps, work, build_log,
+                    timeout)
+    if rc != 0:
+        return "build_error", build_log
+    run_log = os.path.join(work, "mutant_run.log")
+    rc = run_logged(["make", "--no-print-directory", "BUILD=build", f"run-{run}"], work, run_log,
+                    timeout)
+    if rc is None:
+        return "timeout", run_log
+    if rc == 0:
+        return "pass", run_log
+    evidence = KILL_EVIDENCE.search(open(run_log, errors="replace").read())
+    if evidence:
+        return "fail", evidence.group(0)
+    return "fail_unclassified", run_log
+
+
+def apply_fault(work, row):
+    path = os.path.join(work, row["file"])
+    text = open(path).read()
+    found = text.count(row["old"])
+    if found != 1:
+        return f"old text found {found} times"
+    open(path, "w").write(text.replace(row["old"], row["new"]))
+    return ""
+
+
+def prove_equivalent(gold, work, row, timeout):
+    """Runs the row's eqy proof with @GOLD@ and @GATE@ set to the unmutated copy
+    and the mutated one. Only a finished proof counts: eqy's PASS status with
+    return code 0; a failed, undecided, timed-out or broken proof does not."""
+    template = open(os.path.join(HERE, row["equivalent"])).read()
+    config = os.path.join(work, "equivalent.eqy")
+    open(config, "w").write(template.replace("@GOLD@", gold).replace("@GATE@", work))
+    workdir = os.path.join(work, "eqy")
+    log = os.path.join(work, "equivalent_eqy.log")
+    rc = run_logged(["eqy", "-f", "-d", workdir, config], work, log, timeout)
+    text = open(log, errors="replace").read()
+    proved = rc == 0 and os.path.isfile(os.path.join(workdir, "PASS")) and "DONE (PASS, rc=0)" in text
+    if proved:
+        return True, f"eqy {row['equivalent']} PASS"
+    outcome = "timeout" if rc is None else next(
+        (s for s in ("FAIL", "UNKNOWN", "TIMEOUT", "ERROR") if os.path.isfile(os.path.join(workdir, s))), f"rc={rc}")
+    return False, f"eqy {row['equivalent']} not proved ({outcome}, {log})"
+
+
+def baseline(root, run, timeout):
+    work = os.path.join(root, f"baseline_{run}")
+    copy_tree(work)
+    start = time.time()
+    verdict, detail = build_and_run(work, run, timeout)
+    return run, verdict, detail, time.time() - start
+
+
+def mutant(root, gold, row, timeout):
+    """Returns (row, status, detail, seconds). Status: killed (the named run
+    fails with test evidence), equivalent (it passes and the row's eqy proof
+    passes), waived (it passes and the row carries a written reason), survived
+    (it passes and nothing resolves it) or error."""
+    work = os.path.join(root, row["id"])
+    copy_tree(work)
+    problem = apply_fault(work, row)
+    if problem:
+        return row, "error", problem, 0.0
+    start = time.time()
+    verdict, detail = build_and_run(work, row["run"], timeout)
+    detail = f"{verdict}: {detail}"
+    if verdict == "fail":
+        if row["equivalent"] or row["waiver"]:
+            detail += " (killed, so its equivalence or waiver entry is stale)"
+        return row, "killed", detail, time.time() - start
+    if verdict != "pass":
+        return row, "error", detail, time.time() - start
+    if row["equivalent"]:
+        proved, proof = prove_equivalent(gold, work, row, timeout)
+        return row, "equivalent" if proved else "survived", proof, time.time() - start
+    if row["waiver"]:
+        return row, "waived", f"waiver: {row['waiver']}", time.time() - start
+    return row, "survived", detail, time.time() - start
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("mode", choices=["candidates", "run"])
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=900, help="wall clock per build or run")
+    parser.add_argument("--only", default="", help="comma-separated mutant ids")
+    args = parser.parse_args()
+    if args.mode == "candidates":
+        candidates()
+        return 0
+
+    rows, problems = read_table(os.path.join(HERE, "mutants.tsv"))
+    for problem in problems:
+        print(f"ERROR mutants.tsv: {problem}", flush=True)
+    if args.only:
+        wanted = args.only.split(",")
+        unknown = sorted(set(wanted) - {r["id"] for r in rows})
+        if unknown:
+            sys.exit(f"unknown mutant ids: {','.join(unknown)}")
+        rows = [r for r in rows if r["id"] in wanted]
+    root = os.path.join(os.path.abspath(os.path.join(REPO, args.build)), "mutants")
+    os.makedirs(root, exist_ok=True)
+    errors = len(problems)
+
+    # Every proof compares against one unmutated snapshot, taken with the copies.
+    gold = os.path.join(root, "gold")
+    copy_tree(gold)
+
+    # The unmutated design must pass every run used, or a kill would mean nothing.
+    runs = sorted({r["run"] for r in rows})
+    good_runs = set()
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        for run, verdict, detail, secs in pool.map(lambda r: baseline(root, r, args.timeout), runs):
+            print(f"baseline {run:28s} {verdict} {secs:.0f}s", flush=True)
+            if verdict == "pass":
+                good_runs.add(run)
+            else:
+                print(f"  ERROR baseline does not pass: {detail}", flush=True)
+    count = {"killed": 0, "equivalent": 0, "waived": 0, "survived": 0, "error": 0}
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        todo = [r for r in rows if r["run"] in good_runs]
+        for row in rows:
+            if row["run"] not in good_runs:
+                count["error"] += 1
+                print(f"{row['id']:5s} ERROR: baseline of {row['run']} does not pass", flush=True)
+        for row, status, detail, secs in pool.map(lambda r: mutant(root, gold, r, args.timeout), todo):
+            count[status] += 1
+            print(f"{row['id']:5s} {row['kind']:8s} {row['run']:24s} {status:10s} {secs:4.0f}s  {detail}",
+                  flush=True)
+    errors += count["error"]
+    total = len(rows)
+    print(f"MEASURED mutants_killed={count['killed']}/{total} equivalent={count['equivalent']} "
+          f"waived={count['waived']} survivors={count['survived']}")
+    resolved = count["killed"] + count["equivalent"] + count["waived"]
+    ok = errors == 0 and count["survived"] == 0 and resolved == total and count["waived"] <= MAX_WAIVED
+    print(f"RESULT {'PASS' if ok else 'FAIL'} mutants: {count['killed']} killed, "
+          f"{count['equivalent']} proved equivalent, {count['waived']} waived (at most {MAX_WAIVED}), "
+          f"{count['survived']} unresolved survivors, {errors} errors")
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
