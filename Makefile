@@ -5,7 +5,7 @@ VERILATOR ?= verilator
 VJOBS ?= 2
 
 RTL_FILES := $(shell cat rtl/kudu_llrf.f)
-SV_SOURCES := $(wildcard rtl/*.sv tb/*/*.sv tb/*/*/*.sv flow/*/*.sv)
+SV_SOURCES := $(wildcard rtl/*.sv tb/*/*.sv tb/*/*/*.sv flow/*/*.sv tests/*/*.sv)
 
 # Verilator builds for tests: assertions on, random initial state, no -march.
 VFLAGS_TEST := --cc --exe --build --assert --no-timing -O2 \

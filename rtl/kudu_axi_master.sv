@@ -58,14 +58,14 @@ module kudu_axi_master #(
     input  axi_rsp_t              axi_rsp_i
 );
 
-  localparam int unsigned MaxOutstanding = 4;
+  localparam int unsigned MaxOutstanding = kudu_pkg::MaxOutstanding;
   localparam int unsigned CntW = $clog2(MaxOutstanding + 1);
   localparam logic [CntW-1:0] CntMax = CntW'(MaxOutstanding);
   localparam int unsigned LenW = 8;
   localparam int unsigned TagW = 2;
   localparam int unsigned WordBytes = AXI_DW / 8;
   localparam logic [2:0] AxSizeWord = 3'($clog2(WordBytes));
-  localparam int unsigned PageBytes = 4096;
+  localparam int unsigned PageBytes = kudu_pkg::PageBytes;
   localparam int unsigned PageOffW = $clog2(PageBytes);
 
   typedef enum logic {

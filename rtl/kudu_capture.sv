@@ -47,7 +47,7 @@ module kudu_capture #(
     output logic                               idle_o
 );
 
-  localparam int unsigned Depth = 16;
+  localparam int unsigned Depth = kudu_pkg::FifoDepth;
   localparam int unsigned PtrW = $clog2(Depth);
   localparam int unsigned SlotW = $clog2(Depth + 1);
   localparam logic [SlotW-1:0] SlotsAll = SlotW'(Depth);
@@ -60,11 +60,11 @@ module kudu_capture #(
   localparam int unsigned EntryW = 4 * DATA_W;
   localparam int unsigned WordBytes = kudu_pkg::WordBytes;
   localparam int unsigned WordShift = $clog2(WordBytes);
-  localparam int unsigned PageOffW = 12;  // 4 KB pages
+  localparam int unsigned PageOffW = $clog2(kudu_pkg::PageBytes);
   localparam int unsigned PageBeatW = PageOffW - WordShift + 1;
   localparam logic [PageBeatW-1:0] PageBeats = PageBeatW'(1 << (PageOffW - WordShift));
   localparam logic [SlotW-1:0] StatusBeats = SlotW'(kudu_pkg::StatusWords);
-  localparam int unsigned MaxOutstanding = 4;
+  localparam int unsigned MaxOutstanding = kudu_pkg::MaxOutstanding;
   localparam int unsigned OutW = $clog2(MaxOutstanding + 1);
   localparam int unsigned CountW = kudu_pkg::LenW;
 

@@ -70,8 +70,6 @@ module kudu_llrf
     $fatal(1, "kudu_llrf: BURST_LEN must be 2 to 16");
   end
 
-  localparam int unsigned N = DATA_W;
-
   // ---------------------------------------------------------------------------
   // Asynchronous inputs
   // ---------------------------------------------------------------------------
@@ -120,48 +118,48 @@ module kudu_llrf
   // ---------------------------------------------------------------------------
   // Descriptor sets, sequencer-facing signals
   // ---------------------------------------------------------------------------
-  desc_t                 shadow;
+  desc_t                      shadow;
   // The datapath reads only its coefficient fields of the active set, and only
   // the low DATA_W bits of data-width lanes; the AXI master reads only the
   // attribute fields of the sampled configuration; the emulator and capture
   // read only the gating bits of the update role.
   /* verilator lint_off UNUSEDSIGNAL */
-  desc_t                 active;
-  cfg_t                  cfg_sampled;
-  sample_role_t          upd_role;
+  desc_t                      active;
+  cfg_t                       cfg_sampled;
+  sample_role_t               upd_role;
   /* verilator lint_on UNUSEDSIGNAL */
-  sample_role_t          role;
-  logic                  force_zero;
-  logic                  pop;
-  logic                  load_active;
-  logic                  fetch_start;
-  logic                  fetch_abort;
-  logic                  fetch_done;
-  fetch_result_t         fetch_result;
-  logic                  pf_start;
-  logic                  pf_abort;
-  logic                  pf_primed;
-  logic                  pf_entry_valid;
-  logic                  pf_rd_err;
-  logic                  cap_start;
-  logic                  cap_abort;
-  logic                  cap_overflow;
-  logic                  cap_wr_err;
-  logic                  cap_idle;
-  logic                  rd_idle;
-  logic                  wr_idle;
-  logic                  stat_req;
-  logic          [ 31:0] stat_addr;
-  status_rec_t           stat_rec;
-  logic                  stat_done;
-  logic                  stat_err;
+  sample_role_t               role;
+  logic                       force_zero;
+  logic                       pop;
+  logic                       load_active;
+  logic                       fetch_start;
+  logic                       fetch_abort;
+  logic                       fetch_done;
+  fetch_result_t              fetch_result;
+  logic                       pf_start;
+  logic                       pf_abort;
+  logic                       pf_primed;
+  logic                       pf_entry_valid;
+  logic                       pf_rd_err;
+  logic                       cap_start;
+  logic                       cap_abort;
+  logic                       cap_overflow;
+  logic                       cap_wr_err;
+  logic                       cap_idle;
+  logic                       rd_idle;
+  logic                       wr_idle;
+  logic                       stat_req;
+  logic          [      31:0] stat_addr;
+  status_rec_t                stat_rec;
+  logic                       stat_done;
+  logic                       stat_err;
 
   // ---------------------------------------------------------------------------
   // IF mux: ADC pins or the emulator, registered at the tick
   // ---------------------------------------------------------------------------
-  logic signed   [N-1:0] emu_if;
-  logic signed   [N-1:0] if_sample_q;
-  logic                  if_valid_q;
+  logic signed   [DATA_W-1:0] emu_if;
+  logic signed   [DATA_W-1:0] if_sample_q;
+  logic                       if_valid_q;
 
   // Datapath register, qualified by if_valid_q.
   always_ff @(posedge clk_i) begin
@@ -181,9 +179,9 @@ module kudu_llrf
   // ---------------------------------------------------------------------------
   // I/Q detector and controller path
   // ---------------------------------------------------------------------------
-  logic                det_valid;
-  logic signed [N-1:0] det_i;
-  logic signed [N-1:0] det_q;
+  logic                     det_valid;
+  logic signed [DATA_W-1:0] det_i;
+  logic signed [DATA_W-1:0] det_q;
 
   kudu_iq_detector #(
       .DATA_W(DATA_W)
@@ -198,19 +196,19 @@ module kudu_llrf
       .q_o    (det_q)
   );
 
-  logic signed [N-1:0] tab_sp_re;
-  logic signed [N-1:0] tab_sp_im;
-  logic signed [N-1:0] tab_gain_re;
-  logic signed [N-1:0] tab_gain_im;
-  logic signed [N-1:0] tab_ff_re;
-  logic signed [N-1:0] tab_ff_im;
-  logic                upd_load;
-  logic                dac_update;
-  logic signed [N-1:0] dac_i;
-  logic signed [N-1:0] dac_q;
-  logic signed [N-1:0] field_i;
-  logic signed [N-1:0] field_q;
-  logic                sample_sat;
+  logic signed [DATA_W-1:0] tab_sp_re;
+  logic signed [DATA_W-1:0] tab_sp_im;
+  logic signed [DATA_W-1:0] tab_gain_re;
+  logic signed [DATA_W-1:0] tab_gain_im;
+  logic signed [DATA_W-1:0] tab_ff_re;
+  logic signed [DATA_W-1:0] tab_ff_im;
+  logic                     upd_load;
+  logic                     dac_update;
+  logic signed [DATA_W-1:0] dac_i;
+  logic signed [DATA_W-1:0] dac_q;
+  logic signed [DATA_W-1:0] field_i;
+  logic signed [DATA_W-1:0] field_q;
+  logic                     sample_sat;
 
   kudu_ctrl_path #(
       .DATA_W(DATA_W)
@@ -230,12 +228,12 @@ module kudu_llrf
       .det_q_i      (det_q),
       .fb_en_i      (active.fb_en),
       .ff_en_i      (active.ff_en),
-      .c_re_i       (active.c.re[N-1:0]),
-      .c_im_i       (active.c.im[N-1:0]),
-      .d_re_i       (active.d.re[N-1:0]),
-      .d_im_i       (active.d.im[N-1:0]),
-      .u0_re_i      (active.u0.re[N-1:0]),
-      .u0_im_i      (active.u0.im[N-1:0]),
+      .c_re_i       (active.c.re[DATA_W-1:0]),
+      .c_im_i       (active.c.im[DATA_W-1:0]),
+      .d_re_i       (active.d.re[DATA_W-1:0]),
+      .d_im_i       (active.d.im[DATA_W-1:0]),
+      .u0_re_i      (active.u0.re[DATA_W-1:0]),
+      .u0_im_i      (active.u0.im[DATA_W-1:0]),
       .role_i       (role),
       .force_zero_i (force_zero),
       .pre_update_o (upd_load),
@@ -271,10 +269,10 @@ module kudu_llrf
 
   // The emulator sees zero drive and beam unless this sample's update role
   // allows them: decay, between pulses and after an abort it runs with u = 0.
-  logic signed [N-1:0] emu_drive_re;
-  logic signed [N-1:0] emu_drive_im;
-  logic signed [N-1:0] emu_beam_re;
-  logic signed [N-1:0] emu_beam_im;
+  logic signed [DATA_W-1:0] emu_drive_re;
+  logic signed [DATA_W-1:0] emu_drive_im;
+  logic signed [DATA_W-1:0] emu_beam_re;
+  logic signed [DATA_W-1:0] emu_beam_im;
 
   always_comb begin
     emu_drive_re = '0;
@@ -283,8 +281,8 @@ module kudu_llrf
       emu_drive_re = active.emu_ext ? ext_drive_i_i : dac_i;
       emu_drive_im = active.emu_ext ? ext_drive_q_i : dac_q;
     end
-    emu_beam_re = upd_role.beam ? active.ub.re[N-1:0] : '0;
-    emu_beam_im = upd_role.beam ? active.ub.im[N-1:0] : '0;
+    emu_beam_re = upd_role.beam ? active.ub.re[DATA_W-1:0] : '0;
+    emu_beam_im = upd_role.beam ? active.ub.im[DATA_W-1:0] : '0;
   end
 
   logic emu_busy;

@@ -25,6 +25,9 @@ package kudu_pkg;
   localparam int unsigned StatusWords = 2;
   localparam int unsigned StatusBytes = StatusWords * WordBytes;  // 16, also its alignment
   localparam int unsigned SampleIdxW = 16;
+  localparam int unsigned FifoDepth = 16;  // prefetch and capture FIFO entries
+  localparam int unsigned MaxOutstanding = 4;  // AXI bursts in flight per direction
+  localparam int unsigned PageBytes = 4096;  // no burst crosses this boundary
   localparam int unsigned LenW = 16;
 
   // Descriptor word indices
@@ -87,53 +90,60 @@ package kudu_pkg;
     logic [SampleIdxW-1:0] ub_len;
   } desc_t;
 
-  typedef logic [DescWords*64-1:0] desc_raw_t;  // word w at bits [64*w +: 64]
+  typedef logic [DescWords*64-1:0] desc_raw_t;  // word i at bits [64*i +: 64]
 
-  function automatic logic [63:0] desc_word(input desc_raw_t raw, input int unsigned w);
-    return raw[64*w+:64];
+  function automatic logic [63:0] desc_word(input desc_raw_t raw, input int unsigned index);
+    return raw[64*index+:64];
   endfunction
 
   function automatic desc_t desc_decode(input desc_raw_t raw);
-    desc_t d;
+    desc_t desc;
     // Reserved bits of words 1 and 12 are read and ignored.
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [63:0] w0, w1, w2, w3, w4, w9, w10, w12;
+    logic [63:0] word0;
+    logic [63:0] word1;
+    logic [63:0] word2;
+    logic [63:0] word3;
+    logic [63:0] word4;
+    logic [63:0] word9;
+    logic [63:0] word10;
+    logic [63:0] word12;
     /* verilator lint_on UNUSEDSIGNAL */
-    w0 = desc_word(raw, DwTagFlags);
-    w1 = desc_word(raw, DwLengths);
-    w2 = desc_word(raw, DwSpGain);
-    w3 = desc_word(raw, DwFfUcap);
-    w4 = desc_word(raw, DwVcapStatus);
-    w9 = desc_word(raw, DwWhalfDetune);
-    w10 = desc_word(raw, DwSlopes);
-    w12 = desc_word(raw, DwUbWindow);
-    d.tag = w0[31:0];
-    d.fb_en = w0[DfFbEn];
-    d.ff_en = w0[DfFfEn];
-    d.cap_en = w0[DfCapEn];
-    d.det_emu = w0[DfDetEmu];
-    d.emu_ext = w0[DfEmuExt];
-    d.fill_len = w1[15:0];
-    d.flat_len = w1[31:16];
-    d.decay_len = w1[47:32];
-    d.sp_base = w2[31:0];
-    d.gain_base = w2[63:32];
-    d.ff_base = w3[31:0];
-    d.ucap_base = w3[63:32];
-    d.vcap_base = w4[31:0];
-    d.status_base = w4[63:32];
-    d.c = desc_word(raw, DwC);
-    d.d = desc_word(raw, DwD);
-    d.u0 = desc_word(raw, DwU0);
-    d.f = desc_word(raw, DwF);
-    d.w_half_t = w9[31:0];
-    d.detune_start = w9[63:32];
-    d.fill_slope = w10[31:0];
-    d.flat_slope = w10[63:32];
-    d.ub = desc_word(raw, DwUb);
-    d.ub_start = w12[15:0];
-    d.ub_len = w12[31:16];
-    return d;
+    word0 = desc_word(raw, DwTagFlags);
+    word1 = desc_word(raw, DwLengths);
+    word2 = desc_word(raw, DwSpGain);
+    word3 = desc_word(raw, DwFfUcap);
+    word4 = desc_word(raw, DwVcapStatus);
+    word9 = desc_word(raw, DwWhalfDetune);
+    word10 = desc_word(raw, DwSlopes);
+    word12 = desc_word(raw, DwUbWindow);
+    desc.tag = word0[31:0];
+    desc.fb_en = word0[DfFbEn];
+    desc.ff_en = word0[DfFfEn];
+    desc.cap_en = word0[DfCapEn];
+    desc.det_emu = word0[DfDetEmu];
+    desc.emu_ext = word0[DfEmuExt];
+    desc.fill_len = word1[15:0];
+    desc.flat_len = word1[31:16];
+    desc.decay_len = word1[47:32];
+    desc.sp_base = word2[31:0];
+    desc.gain_base = word2[63:32];
+    desc.ff_base = word3[31:0];
+    desc.ucap_base = word3[63:32];
+    desc.vcap_base = word4[31:0];
+    desc.status_base = word4[63:32];
+    desc.c = desc_word(raw, DwC);
+    desc.d = desc_word(raw, DwD);
+    desc.u0 = desc_word(raw, DwU0);
+    desc.f = desc_word(raw, DwF);
+    desc.w_half_t = word9[31:0];
+    desc.detune_start = word9[63:32];
+    desc.fill_slope = word10[31:0];
+    desc.flat_slope = word10[63:32];
+    desc.ub = desc_word(raw, DwUb);
+    desc.ub_start = word12[15:0];
+    desc.ub_len = word12[31:16];
+    return desc;
   endfunction
 
   // Status record, 16 bytes: word 0 is bits [63:0], word 1 bits [127:64].

@@ -57,7 +57,7 @@ module kudu_prefetch #(
   localparam logic [StreamW-1:0] StreamSp = 2'd0;
   localparam logic [StreamW-1:0] StreamGain = 2'd1;
   localparam logic [StreamW-1:0] StreamFf = 2'd2;
-  localparam int unsigned Depth = 16;
+  localparam int unsigned Depth = kudu_pkg::FifoDepth;
   localparam int unsigned PtrW = $clog2(Depth);
   localparam int unsigned SlotW = $clog2(Depth + 1);
   localparam logic [SlotW-1:0] SlotsAll = SlotW'(Depth);
@@ -65,7 +65,7 @@ module kudu_prefetch #(
   localparam int unsigned EntryW = 2 * DATA_W;
   localparam int unsigned WordBytes = kudu_pkg::WordBytes;
   localparam int unsigned WordShift = $clog2(WordBytes);
-  localparam int unsigned PageOffW = 12;  // 4 KB pages
+  localparam int unsigned PageOffW = $clog2(kudu_pkg::PageBytes);
   localparam int unsigned PageBeatW = PageOffW - WordShift + 1;  // beats to a page end, 1..512
   localparam logic [PageBeatW-1:0] PageBeats = PageBeatW'(1 << (PageOffW - WordShift));
   localparam logic [SlotW-1:0] MaxBurst = SlotW'(BURST_LEN);
@@ -224,9 +224,17 @@ module kudu_prefetch #(
   // ---------------------------------------------------------------------------
   // Stream counters and pointers
   // ---------------------------------------------------------------------------
+  // Per-stream events of this cycle: a burst loaded, a request withdrawn, a pop.
+  logic [NumStreams-1:0] loads;
+  logic [NumStreams-1:0] unloads;
+  logic [NumStreams-1:0] pops;
+
   always_comb begin
     for (int s = 0; s < NumStreams; s++) begin
       beat_lands[s] = rd_beat_valid_i && (rd_beat_tag_i == StreamW'(s));
+      loads[s] = issue_load && (sel_stream_q == StreamW'(s));
+      unloads[s] = req_retract && (req_tag_q == StreamW'(s));
+      pops[s] = pop_accept && enabled_q[s];
     end
   end
 
@@ -268,20 +276,14 @@ module kudu_prefetch #(
         aborted_q <= 1'b1;
       end
       for (int s = 0; s < NumStreams; s++) begin
-        logic loads;
-        logic unloads;
-        logic pops;
-        loads   = issue_load && (sel_stream_q == StreamW'(s));
-        unloads = req_retract && (req_tag_q == StreamW'(s));
-        pops    = pop_accept && enabled_q[s];
-        if (loads) begin
+        if (loads[s]) begin
           next_addr_q[s]  <= next_addr_q[s] + (AXI_AW'(sel_beats_q) << WordShift);
           to_request_q[s] <= to_request_q[s] - CountW'(sel_beats_q);
         end
         // A retracted request never returns beats: give its slots back.
-        reserved_q[s] <= reserved_q[s] + (loads ? sel_beats_q : '0) -
-            (unloads ? SlotW'(req_len_q) + SlotW'(1) : '0) - (pops ? SlotW'(1) : '0);
-        landed_q[s] <= landed_q[s] + (beat_lands[s] ? SlotW'(1) : '0) - (pops ? SlotW'(1) : '0);
+        reserved_q[s] <= reserved_q[s] + (loads[s] ? sel_beats_q : '0) -
+            (unloads[s] ? SlotW'(req_len_q) + SlotW'(1) : '0) - (pops[s] ? SlotW'(1) : '0);
+        landed_q[s] <= landed_q[s] + (beat_lands[s] ? SlotW'(1) : '0) - (pops[s] ? SlotW'(1) : '0);
         if (beat_lands[s]) begin
           wr_ptr_q[s] <= wr_ptr_q[s] + PtrW'(1);
         end
