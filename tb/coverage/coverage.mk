@@ -14,13 +14,6 @@ COV_RUN_TIMEOUT ?= 900
 COV_VFLAGS := --coverage-line --coverage-user
 COV_BINS := $(foreach t,$(TESTS),$(COV_DIR)/v/$(t)/V$($(t)_TOP))
 
-# Fallback for the emulator test alone, until its main() writes its data like
-# the others: the model's deleter writes it (tb/coverage/emulator_cov_write.h).
-COV_FALLBACK_TESTS := $(foreach t,$(TESTS),$(if $(filter tb/unit/emulator/tb_emulator.cpp,$($(t)_CPP)),$(t)))
-COV_FALLBACK_ARGS := $(foreach t,$(COV_FALLBACK_TESTS), \
-  '$(t)_CPP=$($(t)_CPP) tb/coverage/emulator_cov_write.cpp' \
-  '$(t)_VFLAGS=$($(t)_VFLAGS) -CFLAGS "-include $(CURDIR)/tb/coverage/emulator_cov_write.h"')
-
 # A run is covered when it starts a test binary. Its coverage command is its own
 # _CMD with $(BUILD)/ moved to $(COV_DIR)/ (binaries and scratch files alike)
 # and each binary given a data file of its own, <run>.<bin>.dat, because one run
@@ -35,7 +28,7 @@ cov_cmd = $(foreach token,$(subst $(BUILD)/,$(COV_DIR)/,$($(1)_CMD)),$(call cov_
 
 cov-bins:
 	@$(MAKE) --no-print-directory -j$(COV_JOBS) BUILD=$(COV_DIR) \
-	  'VFLAGS_TEST=$(VFLAGS_TEST) $(COV_VFLAGS)' $(COV_FALLBACK_ARGS) $(COV_BINS)
+	  'VFLAGS_TEST=$(VFLAGS_TEST) $(COV_VFLAGS)' $(COV_BINS)
 
 # A failing run still leaves its data; the verdict on it is the report's.
 define cov_run

@@ -8,6 +8,7 @@
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <cstring>
 #include <memory>
 #include <random>
@@ -17,6 +18,9 @@
 #include "Vkudu_emulator.h"
 #include "kudu_model.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -430,6 +434,13 @@ int main(int argc, char** argv) {
                                               : (kEnvelopeChecks ? "unit_emulator" : width_run.c_str()));
 
   Harness harness(ctx.get(), trace);
+#if VM_COVERAGE
+  // A watchdog exits from inside the harness: write the coverage data then too.
+  static VerilatedContext* coverage_ctx = ctx.get();
+  std::atexit([] {
+    if (coverage_ctx) coverage_ctx->coveragep()->write();
+  });
+#endif
   std::mt19937_64 rng(0x5eed000a);
   harness.reset(3);
 
@@ -497,5 +508,9 @@ int main(int argc, char** argv) {
               covered ? "" : ", coverage goals missed", update_ok ? "" : ", update time above target",
               decay_ok ? "" : ", decay envelope beyond 1 LSB",
               host_rule_ok ? "" : ", host-rule decay beyond 1 LSB of exp(-w_half*kT)");
+#if VM_COVERAGE
+  ctx->coveragep()->write();
+  coverage_ctx = nullptr;
+#endif
   return pass ? 0 : 1;
 }
