@@ -59,7 +59,7 @@ four samples per period of the 250 kHz IF.
 parameter               default  legal range                    notes
 ======================  =======  =============================  ======================================
 ``DATA_W``              18       18                             ADC, DAC, tables (units: 16 to 18)
-``STATE_W``             32       ``DATA_W`` + 2 to 32           emulator state; tested at 32 only
+``STATE_W``             32       ``DATA_W`` + 2 to 32           emulator state; tested at 32 and 24
 ``AXI_DW``              64       64                             the memory layouts are 64-bit words
 ``MAX_SAMPLES``         4096     16 to 65535                    fill + flattop + decay
 ``SAMPLE_DIV``          500      128 to 65535                   clock cycles per sample
@@ -923,12 +923,14 @@ run                           what it shows
 ``unit_detuning``             the broken line against the model, saturation, held phases
 ``unit_emulator``             bit for bit against the model, 32 pulses; update time; decay
                               envelope |E|^k
+``unit_emulator_w24``         the same at STATE_W = 24
 ``unit_emulator_dp``          the RTL emulator's output against double precision
 ``unit_emulator_decay_exp``   TESLA decay within 1 LSB of exp(−ω½kT) (fails: see 6.4)
 ``unit_seq``                  phases, start delay, roles, every error-table row, irq, counts
 ``unit_desc_fetch``           decoding, tag tears, re-fetch limit, validation corners, sets
 ``unit_axi_master``           attributes, outstanding limits, steering, stability rules
 ``unit_prefetch``             burst rules, credit, disabled streams, priming, stall ridden out
+``unit_prefetch_stall16``     the 16 µs read stall at the worst of 7 phases (fails: 15.95 µs)
 ``unit_capture``              addresses, data-before-request, overflow, abort, status write
 ``top_closed_loop``           feedback and FF on the emulator, several pulses
 ``top_back_to_back``          pulses back to back with different descriptors, ADC source,
@@ -941,6 +943,13 @@ run                           what it shows
 ``top_saturation``            GAIN ±250 closed loop
 ``top_reset``                 reset in the middle of a pulse, from random initial state
 ============================  ==============================================================
+
+Sign-off targets: ``make formal`` proves the control units' key properties
+(``flow/formal``); ``make coverage`` measures RTL line and branch coverage
+and the test plan's cover points (``tb/coverage/test_plan.rst``);
+``make mutants`` runs the 30 drawn faults of ``tests/mutants/mutants.tsv``;
+``make pnr`` (release only) takes the block through the OpenROAD flow and
+runs the netlist.
 
 Measured figures and the targets they meet are printed by ``make test``:
 ADC strobe to DAC update in cycles (target at most 32), the emulator's worst

@@ -30,27 +30,41 @@ The specification is [doc/spec.rst](doc/spec.rst).
 | `tb/unit/` | unit testbenches (C++ on Verilator) |
 | `tb/top/` | top-level C++ harness: AXI4 memory model, host model, scoreboard |
 | `tests/` | `known_failures.txt` (runs that fail today, with reasons) and the mutant table; test stimulus is generated from fixed seeds inside the testbenches, so there are no `tests/cases/` or `tests/fixtures/` files yet |
-| `flow/` | elaboration script, timing constraints, OpenROAD flow settings |
+| `tb/coverage/` | `make coverage`: report script, exclusions with reasons, the test plan of cover points |
+| `flow/` | elaboration script, timing constraints, OpenROAD flow settings; `flow/formal/` (`make formal`), `flow/pnr/` (`make pnr`) |
 | `doc/` | the specification |
 
 ## Build and test
 
-Tools: Verilator 5.052, slang, Yosys with read_slang, Verible, g++, GNU make,
-Python 3 with NumPy and scipy (1.17.1 was used).
+Tools: Verilator 5.052, slang, Yosys with read_slang, Verible, SymbiYosys with
+bitwuzla and abc, eqy, Icarus Verilog, the OpenROAD flow scripts with ASAP7
+(for `make pnr` only), g++, GNU make, Python 3 with NumPy and scipy (1.17.1
+was used).
 
-    make lint test elab      # what CI runs (bash .ci/run installs and runs it)
+    make lint elab formal coverage mutants test   # what CI runs (bash .ci/run installs and runs it)
     make test                # every unit and top-level run, ends "N passed, N failed"
     make run-<name>          # one run, e.g. make run-unit_ctrl
+    make pnr                 # release only: layout at both corners and gate-level checks
 
 `make test` prints each run with PASS or FAIL and the figures it measured
-(lines starting `MEASURED`). From a fresh clone, `bash .ci/run` took 2 min
-47 s on this 8-core machine (target: ten minutes).
+(lines starting `MEASURED`).
 
 ## Status
 
 Every unit of the specification is in RTL and wired into `kudu_llrf`; the
 top-level harness runs the whole block against the AXI4 memory model and the
-bit-true model. `make lint test elab` is what CI runs.
+bit-true model.
+
+Sign-off targets (run by CI except `pnr`):
+
+| target | result | bar |
+|---|---|---|
+| `make lint` | Verilator -Wall, slang -Wextra (also with the formal blocks), Verible format: clean | clean |
+| `make elab` | Yosys read_slang, `check -assert`, no latch cells: clean | clean |
+| `make formal` | 11 of 11 SymbiYosys proofs (k-induction, PDR) of the control units' key properties, each also concurrent SVA run in Verilator | all proved |
+| `make coverage` | 100 % of RTL lines and branches after the 14 listed exclusions (98.7 % and 98.1 % before), 65 of 65 test-plan cover points | 90 %, 90 %, all |
+| `make mutants` | 30 drawn faults: 27 killed, 2 proved equivalent with eqy, 1 waived (`tests/mutants/mutants.tsv`) | at most 2 waived |
+| `make pnr` | gate-level: the synthesized netlist passes `top_closed_loop`, and started from X in Icarus every control output is known after reset; the layout half has not finished on this commit (see known issues) | routed, no DRC, no negative slack at WC and BC |
 
 Figures measured by `make test` (each line of the run's log starting
 `MEASURED`), against the targets of the requirements:
@@ -69,9 +83,9 @@ Figures measured by `make test` (each line of the run's log starting
 
 Test runs: `model_selfcheck`, `model_dp`, `unit_round_sat`, `unit_mul`,
 `unit_cmul`, `unit_sync`, `unit_fifo`, `unit_timer`, `unit_detector`,
-`unit_ctrl`, `unit_detuning`, `unit_emulator`, `unit_emulator_dp`,
-`unit_emulator_decay_exp`, `unit_seq`, `unit_desc_fetch`, `unit_axi_master`,
-`unit_prefetch`, `unit_capture`, and the top-level cases `top_closed_loop`,
+`unit_ctrl`, `unit_detuning`, `unit_emulator`, `unit_emulator_w24`,
+`unit_emulator_dp`, `unit_emulator_decay_exp`, `unit_seq`, `unit_desc_fetch`,
+`unit_axi_master`, `unit_prefetch`, `unit_prefetch_stall16`, `unit_capture`, and the top-level cases `top_closed_loop`,
 `top_back_to_back`, `top_lengths` (1 sample to a 4,096-sample pulse at
 SAMPLE_DIV = 500), `top_rewrites`, `top_stall`, `top_errors`,
 `top_saturation` (GAIN ±250), `top_reset`. All run with Verilator's
@@ -87,12 +101,23 @@ without failing CI.
   only to first order (the bit-true model shows the same 20.9 LSB; the RTL
   follows the exact discrete envelope within 0.66 LSB). Programming
   ω½T as 1 − exp(−ω½T) gives 0.50 LSB without detuning (spec section 6.4).
-- Coverage, formal and mutant targets are not built yet; CI runs lint, test
-  and elab only.
-- `make pnr` (the OpenROAD flow to routed layout at both corners) is not a
-  make target yet; no layout figure is claimed.
-- STATE_W other than 32 is accepted (DATA_W + 2 to 32) but no test runs it in
-  RTL; the model's `decay_stall` check runs a 19-bit state.
+- No layout sign-off yet: `make pnr`'s layout half (routed, DRC, slack at both
+  corners) has not completed on this commit; a run on an earlier snapshot was
+  still in detailed routing (after global route: +329 ps setup, +20 ps hold,
+  no overflow, both corners). No layout figure is claimed.
+- Mutant M01 (reset value of the ARPROT register) is waived: it shows only
+  while ARVALID is low, where AXI gives the value no meaning.
+- Formal proofs are per unit, under assumptions about each unit's partners;
+  those assumptions are checked in simulation, not proved across units.
+- The netlist gate-level run uses stand-in flip-flop models in Verilator
+  (`flow/pnr/kudu_gl_flops.v`): Verilator 5.052 mis-orders the library's
+  asynchronous-reset flip-flop primitives; Icarus uses the library's own.
+- For bus-error and capture-overflow aborts the harness checks abort_index
+  within a window and then arms the model with the block's own index.
+- Emulator state saturation (|v| reaching 2) is silent: no status flag records
+  it; the status record's 16 flag bits are all in use.
+- STATE_W is tested at 32 and 24 (`unit_emulator_w24`); other widths of the
+  accepted range (DATA_W + 2 to 32) are not run.
 - An abort in the ~18 cycles between the active-set load and sample 0's
   DAC-load cycle reports abort_index 0, like an abort before the load; the
   model cannot tell the two apart, so the harness does not inject aborts there.
