@@ -10,7 +10,7 @@ SV_SOURCES := $(wildcard rtl/*.sv tb/*/*.sv tb/*/*/*.sv flow/*/*.sv tests/*/*.sv
 # Verilator builds for tests: assertions on, random initial state, no -march.
 VFLAGS_TEST := --cc --exe --build --assert --no-timing -O2 \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-  -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/tb/model -I$(CURDIR)/tb/top -I$(CURDIR)/tb/unit" \
+  -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/tb/model -I$(CURDIR)/tb/top -I$(CURDIR)/tb/unit -I$(CURDIR)/tb/coverage" \
   -j $(VJOBS)
 
 # Each test fragment adds to TESTS (Verilator binaries), RUNS (test runs) and
@@ -45,7 +45,7 @@ elab:
 # test: every unit and top-level test run, then the closing count
 # ---------------------------------------------------------------------------
 define verilator_bin
-$(BUILD)/v/$(1)/V$($(1)_TOP): $($(1)_RTL) $($(1)_CPP) $(wildcard tb/model/*.h tb/top/*.h tb/unit/*.h)
+$(BUILD)/v/$(1)/V$($(1)_TOP): $($(1)_RTL) $($(1)_CPP) $(wildcard tb/model/*.h tb/top/*.h tb/unit/*.h tb/coverage/*.h)
 	@mkdir -p $(BUILD)/v/$(1)
 	$(VERILATOR) $(VFLAGS_TEST) $($(1)_VFLAGS) --top-module $($(1)_TOP) \
 	  -Mdir $(BUILD)/v/$(1) -o V$($(1)_TOP) $($(1)_RTL) $(abspath $($(1)_CPP)) > $(BUILD)/v/$(1).build.log 2>&1 \

@@ -2,9 +2,8 @@
 // model and the host model, checks every pulse against the bit-true model, and
 // measures the specification's targets. Each run is one case.
 #include <verilated.h>
-#if VM_COVERAGE
-#include <verilated_cov.h>
-#endif
+
+#include "coverage_write.h"
 
 #include <algorithm>
 #include <cmath>
@@ -1466,14 +1465,8 @@ void case_reset(Bench& bench) {
 int main(int argc, char** argv) {
   auto ctx = std::make_unique<VerilatedContext>();
   ctx->commandArgs(argc, argv);
-#if VM_COVERAGE
-  // A coverage build writes its data on every way out: at the end of main, and
-  // from atexit when a watchdog or an RTL $fatal calls exit with the model alive.
-  static VerilatedContext* coverage_ctx = ctx.get();
-  std::atexit([] {
-    if (coverage_ctx) coverage_ctx->coveragep()->write();
-  });
-#endif
+  // Coverage builds write their data on every way out (tb/coverage/coverage_write.h).
+  kudu_cov::arm(ctx.get());
   // An RTL assertion ends the case through the harness, so it still reports.
   ctx->fatalOnError(false);
   // commandArgsPlusMatch returns a shared buffer: copy each answer at once.
@@ -1554,9 +1547,6 @@ int main(int argc, char** argv) {
       errors, static_cast<unsigned long long>(bench.cycle), bench.mem.max_reads_outstanding(),
       bench.mem.max_writes_outstanding());
   bench.top->final();
-#if VM_COVERAGE
-  coverage_ctx->coveragep()->write();
-  coverage_ctx = nullptr;  // the model goes with main's locals
-#endif
+  kudu_cov::write();
   return pass ? 0 : 1;
 }

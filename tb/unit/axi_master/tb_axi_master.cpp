@@ -15,9 +15,7 @@
 
 #include "Vkudu_tb_axi_master.h"
 #include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
+#include "coverage_write.h"
 
 namespace {
 
@@ -536,19 +534,9 @@ int Bench::run() {
 
 int main(int argc, char** argv) {
   Bench bench(argc, argv);
-#if VM_COVERAGE
-  // A coverage build writes its data on every way out: at the end of main, and
-  // from atexit when a watchdog or an RTL $fatal calls exit with the model alive.
-  // The bench owns the context; its model made it this thread's context.
-  static VerilatedContext* coverage_ctx = Verilated::threadContextp();
-  std::atexit([] {
-    if (coverage_ctx) coverage_ctx->coveragep()->write();
-  });
-#endif
+  // Coverage builds write their data on every way out (tb/coverage/coverage_write.h).
+  kudu_cov::arm(Verilated::threadContextp());
   const int status = bench.run();
-#if VM_COVERAGE
-  coverage_ctx->coveragep()->write();
-  coverage_ctx = nullptr;  // the model goes with the bench
-#endif
+  kudu_cov::write();
   return status;
 }

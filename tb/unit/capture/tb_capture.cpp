@@ -16,9 +16,7 @@
 #include "Vkudu_capture.h"
 #include "kudu_model.h"
 #include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
+#include "coverage_write.h"
 
 #ifndef TB_BURST_LEN
 #define TB_BURST_LEN 8
@@ -805,14 +803,8 @@ BusProfile random_bus(Harness& harness) {
 int main(int argc, char** argv) {
   auto ctx = std::make_unique<VerilatedContext>();
   ctx->commandArgs(argc, argv);
-#if VM_COVERAGE
-  // A coverage build writes its data on every way out: at the end of main, and
-  // from atexit when a watchdog or an RTL $fatal calls exit with the model alive.
-  static VerilatedContext* coverage_ctx = ctx.get();
-  std::atexit([] {
-    if (coverage_ctx) coverage_ctx->coveragep()->write();
-  });
-#endif
+  // Coverage builds write their data on every way out (tb/coverage/coverage_write.h).
+  kudu_cov::arm(ctx.get());
   Harness harness(ctx.get());
   harness.power_up();
 
@@ -941,9 +933,6 @@ int main(int argc, char** argv) {
   std::printf("RESULT %s unit_capture BURST_LEN=%d: %ld checks, %ld cases, %ld cycles, %ld failures%s\n",
               pass ? "PASS" : "FAIL", kBurstLen, harness.checks_, harness.cases_, harness.cycle_, harness.fails_,
               exercised ? "" : ", coverage of the cases incomplete");
-#if VM_COVERAGE
-  coverage_ctx->coveragep()->write();
-  coverage_ctx = nullptr;  // the model goes with main's locals
-#endif
+  kudu_cov::write();
   return pass ? 0 : 1;
 }

@@ -14,9 +14,7 @@
 #include "Vkudu_ctrl_path.h"
 #include "kudu_model.h"
 #include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
+#include "coverage_write.h"
 
 namespace {
 
@@ -396,14 +394,8 @@ std::vector<std::pair<kudu::Descriptor, std::pair<kudu::TableEntry, kudu::Cplx>>
 int main(int argc, char** argv) {
   auto ctx = std::make_unique<VerilatedContext>();
   ctx->commandArgs(argc, argv);
-#if VM_COVERAGE
-  // A coverage build writes its data on every way out: at the end of main, and
-  // from atexit when the watchdog or an RTL $fatal calls exit with the model alive.
-  static VerilatedContext* coverage_ctx = ctx.get();
-  std::atexit([] {
-    if (coverage_ctx) coverage_ctx->coveragep()->write();
-  });
-#endif
+  // Coverage builds write their data on every way out (tb/coverage/coverage_write.h).
+  kudu_cov::arm(ctx.get());
   Harness harness(ctx.get());
   Stimulus stim_gen(0x5eed0008);
   harness.power_up();
@@ -516,9 +508,6 @@ int main(int argc, char** argv) {
   std::printf("RESULT %s unit_ctrl: %ld checks, %ld DAC updates, latency %d cycles, %ld failures%s%s\n",
               pass ? "PASS" : "FAIL", harness.checks_, harness.updates_, latency, harness.fails_,
               covered ? "" : ", coverage goals missed", latency_ok ? "" : ", latency above target");
-#if VM_COVERAGE
-  ctx->coveragep()->write();
-  coverage_ctx = nullptr;  // the model goes with main's locals
-#endif
+  kudu_cov::write();
   return pass ? 0 : 1;
 }

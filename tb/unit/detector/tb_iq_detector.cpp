@@ -10,9 +10,7 @@
 #include "Vkudu_iq_detector.h"
 #include "kudu_model.h"
 #include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
+#include "coverage_write.h"
 
 namespace {
 
@@ -110,14 +108,8 @@ class Harness {
 int main(int argc, char** argv) {
   auto ctx = std::make_unique<VerilatedContext>();
   ctx->commandArgs(argc, argv);
-#if VM_COVERAGE
-  // A coverage build writes its data on every way out: at the end of main, and
-  // from atexit when a watchdog or an RTL $fatal calls exit with the model alive.
-  static VerilatedContext* coverage_ctx = ctx.get();
-  std::atexit([] {
-    if (coverage_ctx) coverage_ctx->coveragep()->write();
-  });
-#endif
+  // Coverage builds write their data on every way out (tb/coverage/coverage_write.h).
+  kudu_cov::arm(ctx.get());
   Harness harness(ctx.get());
   std::mt19937 rng(0x5eed0007);
   const int64_t corners[] = {-kFullScale, -kFullScale + 1, kFullScale - 1, 0, 1, -1, kFullScale / 2};
@@ -172,9 +164,6 @@ int main(int argc, char** argv) {
   const bool pass = harness.fails_ == 0 && covered;
   std::printf("RESULT %s unit_detector: %ld checks, %ld samples, %d resets, %ld failures\n",
               pass ? "PASS" : "FAIL", harness.checks_, harness.samples_, resets, harness.fails_);
-#if VM_COVERAGE
-  coverage_ctx->coveragep()->write();
-  coverage_ctx = nullptr;  // the model goes with main's locals
-#endif
+  kudu_cov::write();
   return pass ? 0 : 1;
 }

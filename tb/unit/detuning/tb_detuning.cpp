@@ -10,9 +10,7 @@
 #include "Vkudu_detuning.h"
 #include "kudu_model.h"
 #include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
+#include "coverage_write.h"
 
 namespace {
 
@@ -125,14 +123,8 @@ class Harness {
 int main(int argc, char** argv) {
   auto ctx = std::make_unique<VerilatedContext>();
   ctx->commandArgs(argc, argv);
-#if VM_COVERAGE
-  // A coverage build writes its data on every way out: at the end of main, and
-  // from atexit when a watchdog or an RTL $fatal calls exit with the model alive.
-  static VerilatedContext* coverage_ctx = ctx.get();
-  std::atexit([] {
-    if (coverage_ctx) coverage_ctx->coveragep()->write();
-  });
-#endif
+  // Coverage builds write their data on every way out (tb/coverage/coverage_write.h).
+  kudu_cov::arm(ctx.get());
   Harness harness(ctx.get());
   std::mt19937_64 rng(0x5eed0009);
   auto uniform = [&](int64_t lo, int64_t hi) { return std::uniform_int_distribution<int64_t>(lo, hi)(rng); };
@@ -213,9 +205,6 @@ int main(int argc, char** argv) {
   const bool pass = harness.fails_ == 0 && covered;
   std::printf("RESULT %s unit_detuning: %ld checks, %ld samples, %ld failures%s\n", pass ? "PASS" : "FAIL",
               harness.checks_, cov.samples, harness.fails_, covered ? "" : ", coverage goals missed");
-#if VM_COVERAGE
-  coverage_ctx->coveragep()->write();
-  coverage_ctx = nullptr;  // the model goes with main's locals
-#endif
+  kudu_cov::write();
   return pass ? 0 : 1;
 }

@@ -18,9 +18,7 @@
 #include "Vkudu_emulator.h"
 #include "kudu_model.h"
 #include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
+#include "coverage_write.h"
 
 namespace {
 
@@ -434,13 +432,8 @@ int main(int argc, char** argv) {
                                               : (kEnvelopeChecks ? "unit_emulator" : width_run.c_str()));
 
   Harness harness(ctx.get(), trace);
-#if VM_COVERAGE
-  // A watchdog exits from inside the harness: write the coverage data then too.
-  static VerilatedContext* coverage_ctx = ctx.get();
-  std::atexit([] {
-    if (coverage_ctx) coverage_ctx->coveragep()->write();
-  });
-#endif
+  // Coverage builds write their data on every way out (tb/coverage/coverage_write.h).
+  kudu_cov::arm(ctx.get());
   std::mt19937_64 rng(0x5eed000a);
   harness.reset(3);
 
@@ -508,9 +501,6 @@ int main(int argc, char** argv) {
               covered ? "" : ", coverage goals missed", update_ok ? "" : ", update time above target",
               decay_ok ? "" : ", decay envelope beyond 1 LSB",
               host_rule_ok ? "" : ", host-rule decay beyond 1 LSB of exp(-w_half*kT)");
-#if VM_COVERAGE
-  ctx->coveragep()->write();
-  coverage_ctx = nullptr;
-#endif
+  kudu_cov::write();
   return pass ? 0 : 1;
 }

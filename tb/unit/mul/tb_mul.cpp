@@ -11,9 +11,7 @@
 
 #include "Vkudu_tb_mul.h"
 #include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
+#include "coverage_write.h"
 
 namespace {
 
@@ -94,14 +92,8 @@ class Harness {
 int main(int argc, char** argv) {
   auto ctx = std::make_unique<VerilatedContext>();
   ctx->commandArgs(argc, argv);
-#if VM_COVERAGE
-  // A coverage build writes its data on every way out: at the end of main, and
-  // from atexit when a watchdog or an RTL $fatal calls exit with the model alive.
-  static VerilatedContext* coverage_ctx = ctx.get();
-  std::atexit([] {
-    if (coverage_ctx) coverage_ctx->coveragep()->write();
-  });
-#endif
+  // Coverage builds write their data on every way out (tb/coverage/coverage_write.h).
+  kudu_cov::arm(ctx.get());
   using D = Vkudu_tb_mul;
   Harness harness(ctx.get(), {
                                  {"18x18", 18, 18, [](D& d) { return d.p18x18_o; }},
@@ -142,9 +134,6 @@ int main(int argc, char** argv) {
   const bool pass = harness.fails_ == 0 && harness.checks_ > 1000000;
   std::printf("RESULT %s unit_mul: %ld product checks at latency %d, %ld failures\n",
               pass ? "PASS" : "FAIL", harness.checks_, kLatency, harness.fails_);
-#if VM_COVERAGE
-  coverage_ctx->coveragep()->write();
-  coverage_ctx = nullptr;  // the model goes with main's locals
-#endif
+  kudu_cov::write();
   return pass ? 0 : 1;
 }

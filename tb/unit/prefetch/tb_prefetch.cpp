@@ -17,9 +17,7 @@
 #include "Vkudu_prefetch.h"
 #include "kudu_model.h"
 #include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
+#include "coverage_write.h"
 
 #ifndef TB_BURST_LEN
 #define TB_BURST_LEN 8
@@ -743,14 +741,8 @@ long stall_ridden_cycles(Harness& harness, long phase) {
 int main(int argc, char** argv) {
   auto ctx = std::make_unique<VerilatedContext>();
   ctx->commandArgs(argc, argv);
-#if VM_COVERAGE
-  // A coverage build writes its data on every way out: at the end of main, and
-  // from atexit when a watchdog or an RTL $fatal calls exit with the model alive.
-  static VerilatedContext* coverage_ctx = ctx.get();
-  std::atexit([] {
-    if (coverage_ctx) coverage_ctx->coveragep()->write();
-  });
-#endif
+  // Coverage builds write their data on every way out (tb/coverage/coverage_write.h).
+  kudu_cov::arm(ctx.get());
   // +stall16: hold the stall to the requirement's full 16 us at every phase,
   // with no allowance for the refill latency (a known miss, run on its own).
   const bool strict_stall = std::strlen(ctx->commandArgsPlusMatch("stall16")) > 0;
@@ -882,9 +874,6 @@ int main(int argc, char** argv) {
               pass ? "PASS" : "FAIL", strict_stall ? "_stall16" : "", kBurstLen, harness.checks_, harness.cases_, harness.cycle_, harness.fails_,
               functional_fails, exercised ? "" : ", coverage of the cases incomplete",
               stall_ok ? "" : ", stall target missed");
-#if VM_COVERAGE
-  coverage_ctx->coveragep()->write();
-  coverage_ctx = nullptr;  // the model goes with main's locals
-#endif
+  kudu_cov::write();
   return pass ? 0 : 1;
 }

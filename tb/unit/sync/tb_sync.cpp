@@ -9,9 +9,7 @@
 
 #include "Vkudu_tb_sync.h"
 #include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
+#include "coverage_write.h"
 
 namespace {
 
@@ -106,14 +104,8 @@ class Harness {
 int main(int argc, char** argv) {
   auto ctx = std::make_unique<VerilatedContext>();
   ctx->commandArgs(argc, argv);
-#if VM_COVERAGE
-  // A coverage build writes its data on every way out: at the end of main, and
-  // from atexit when a watchdog or an RTL $fatal calls exit with the model alive.
-  static VerilatedContext* coverage_ctx = ctx.get();
-  std::atexit([] {
-    if (coverage_ctx) coverage_ctx->coveragep()->write();
-  });
-#endif
+  // Coverage builds write their data on every way out (tb/coverage/coverage_write.h).
+  kudu_cov::arm(ctx.get());
   Harness harness(ctx.get());
   std::mt19937 rng(0x5eed0003);
   auto random_inputs = [&]() { return Inputs{rng() & 1, rng() & 1, rng() & 0xff}; };
@@ -142,9 +134,6 @@ int main(int argc, char** argv) {
   const bool pass = harness.fails_ == 0 && harness.delayed_checks_ > 10000;
   std::printf("RESULT %s unit_sync: %ld checks (%ld delayed-value cycles), 41 resets, %ld failures\n",
               pass ? "PASS" : "FAIL", harness.checks_, harness.delayed_checks_, harness.fails_);
-#if VM_COVERAGE
-  coverage_ctx->coveragep()->write();
-  coverage_ctx = nullptr;  // the model goes with main's locals
-#endif
+  kudu_cov::write();
   return pass ? 0 : 1;
 }
