@@ -62,7 +62,7 @@ Sign-off targets (run by CI except `pnr`):
 | `make lint` | Verilator -Wall, slang -Wextra (also with the formal blocks), Verible format: clean | clean |
 | `make elab` | Yosys read_slang, `check -assert`, no latch cells: clean | clean |
 | `make formal` | 11 of 11 SymbiYosys proofs (k-induction, PDR) of the control units' key properties, each also concurrent SVA run in Verilator | all proved |
-| `make coverage` | 100 % of RTL lines and branches after the 14 listed exclusions (98.7 % and 98.1 % before), 65 of 65 test-plan cover points | 90 %, 90 %, all |
+| `make coverage` | 100 % of RTL lines and branches after the 14 listed exclusions (1,098 of 1,112 lines, 98.7 %, and 472 of 486 branches, 97.1 %, before them), 65 of 65 test-plan cover points | 90 %, 90 %, all |
 | `make mutants` | 30 drawn faults: 27 killed, 2 proved equivalent with eqy, 1 waived (`tests/mutants/mutants.tsv`) | at most 2 waived |
 | `make pnr` | gate-level: the synthesized netlist passes `top_closed_loop`, and started from X in Icarus every control output is known after reset; the layout half has not finished on this commit (see known issues) | routed, no DRC, no negative slack at WC and BC |
 
