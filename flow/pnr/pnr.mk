@@ -33,7 +33,7 @@ PNR_GL_BIN = $(PNR_OUT)/gl/Vkudu_tb_top_gl
 PNR_GL_VFLAGS := --cc --exe --build --assert --no-timing --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --timescale 1ns/1ps \
   --prefix Vkudu_tb_top --top-module kudu_tb_top_gl \
-  -CFLAGS "-std=c++17 -I$(CURDIR)/tb/model -I$(CURDIR)/tb/top" \
+  -CFLAGS "-std=c++17 -I$(CURDIR)/tb/model -I$(CURDIR)/tb/top -I$(CURDIR)/tb/coverage" \
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -j $(PNR_GL_JOBS)
 PNR_GL_CPP := tb/top/harness.cpp tb/top/axi_mem.cpp tb/top/host.cpp tb/top/scoreboard.cpp \
   tb/model/kudu_model.cpp
@@ -81,7 +81,7 @@ $(PNR_NETLIST):
 
 $(PNR_GL_BIN): $(PNR_NETLIST) flow/pnr/kudu_tb_top_gl.sv flow/pnr/kudu_gl_flops.v rtl/kudu_pkg.sv \
     $(PNR_GL_CPP) \
-    $(wildcard tb/model/*.h tb/top/*.h)
+    $(wildcard tb/model/*.h tb/top/*.h tb/coverage/*.h)
 	@mkdir -p $(PNR_OUT)/gl
 	$(VERILATOR) $(PNR_GL_VFLAGS) -Mdir $(PNR_OUT)/gl -o Vkudu_tb_top_gl rtl/kudu_pkg.sv \
 	  flow/pnr/kudu_tb_top_gl.sv $(PNR_NETLIST) $(PNR_CELLS_VERILATOR) $(abspath $(PNR_GL_CPP)) \
