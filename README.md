@@ -47,7 +47,9 @@ was used).
     make pnr                 # release only: layout at both corners and gate-level checks
 
 `make test` prints each run with PASS or FAIL and the figures it measured
-(lines starting `MEASURED`).
+(lines starting `MEASURED`). From a fresh clone with an empty HOME,
+`bash .ci/run` took 14 min 55 s on this 8-core machine while a layout ran
+alongside (target: half an hour).
 
 ## Status
 
@@ -64,7 +66,7 @@ Sign-off targets (run by CI except `pnr`):
 | `make formal` | 11 of 11 SymbiYosys proofs (k-induction, PDR) of the control units' key properties, each also concurrent SVA run in Verilator | all proved |
 | `make coverage` | 100 % of RTL lines and branches after the 14 listed exclusions (1,098 of 1,112 lines, 98.7 %, and 472 of 486 branches, 97.1 %, before them), 65 of 65 test-plan cover points | 90 %, 90 %, all |
 | `make mutants` | 30 drawn faults: 27 killed, 2 proved equivalent with eqy, 1 waived (`tests/mutants/mutants.tsv`) | at most 2 waived |
-| `make pnr` | gate-level: the synthesized netlist passes `top_closed_loop`, and started from X in Icarus every control output is known after reset; the layout half has not finished on this commit (see known issues) | routed, no DRC, no negative slack at WC and BC |
+| `make pnr` | on a layout of the earlier commit ef75ecd (`make pnr PNR_SKIP_FLOW=1` checks): every net routed, 0 DRC, 0 global-route overflow, setup slack +386 ps (WC) and +1,203 ps (BC), hold slack +50 ps (WC) and +20 ps (BC), 53,778 cells, 7,472 µm²; its routed netlist passes `top_closed_loop` at gate level in Verilator and, started from X in Icarus, leaves reset with every control output known; not re-run on this commit (see known issues) | routed, no DRC, no negative slack at WC and BC |
 
 Figures measured by `make test` (each line of the run's log starting
 `MEASURED`), against the targets of the requirements:
@@ -101,10 +103,10 @@ without failing CI.
   only to first order (the bit-true model shows the same 20.9 LSB; the RTL
   follows the exact discrete envelope within 0.66 LSB). Programming
   ω½T as 1 − exp(−ω½T) gives 0.50 LSB without detuning (spec section 6.4).
-- No layout sign-off yet: `make pnr`'s layout half (routed, DRC, slack at both
-  corners) has not completed on this commit; a run on an earlier snapshot was
-  still in detailed routing (after global route: +329 ps setup, +20 ps hold,
-  no overflow, both corners). No layout figure is claimed.
+- The layout figures are from commit ef75ecd, before the last RTL changes
+  (capture flush removed, sequencer abort fixes, package constants, assertion
+  and cover-point sections); a full `make pnr` on this commit (over an hour,
+  about 16 GB) has not been run.
 - Mutant M01 (reset value of the ARPROT register) is waived: it shows only
   while ARVALID is low, where AXI gives the value no meaning.
 - Formal proofs are per unit, under assumptions about each unit's partners;
