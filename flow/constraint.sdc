@@ -8,6 +8,9 @@ set io_delay [expr {$clk_period * 0.2}]
 
 create_clock -name clk -period $clk_period [get_ports clk_i]
 
+# trig_i and interlock_i are asynchronous and enter two-flop synchronizers;
+# they are timed like the other inputs, a conservative bound that they meet,
+# so no timing exception is used for them.
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
 set_input_delay $io_delay -clock clk $data_inputs
 set_output_delay $io_delay -clock clk [all_outputs]
