@@ -5,6 +5,8 @@ VERILATOR ?= verilator
 VJOBS ?= 2
 
 RTL_FILES := $(shell cat rtl/kudu_llrf.f)
+# Every top has its file list rtl/<top>.f: kudu_llrf and its companion blocks.
+TOPS := $(patsubst rtl/%.f,%,$(wildcard rtl/kudu_*.f))
 SV_SOURCES := $(wildcard rtl/*.sv tb/*/*.sv tb/*/*/*.sv flow/*/*.sv tests/*/*.sv)
 
 # Verilator builds for tests: assertions on, random initial state, no -march.
@@ -18,7 +20,7 @@ VFLAGS_TEST := --cc --exe --build --assert --no-timing -O2 \
 VRUN_ARGS := +verilator+rand+reset+2
 TESTS :=
 RUNS :=
-include $(wildcard tb/*/test.mk tb/unit/*/test.mk)
+include $(wildcard tb/*/test.mk tb/unit/*/test.mk tb/bench/*/test.mk)
 
 .PHONY: all lint test test-build elab clean $(addprefix run-,$(RUNS))
 all: lint test elab
@@ -27,19 +29,25 @@ all: lint test elab
 # lint: Verilator -Wall, slang with warnings, Verible format check
 # ---------------------------------------------------------------------------
 lint:
-	$(VERILATOR) --lint-only -Wall --top-module kudu_llrf -f rtl/kudu_llrf.f
-	slang --top kudu_llrf -Wextra -Wpedantic --error-limit 50 -f rtl/kudu_llrf.f
-	slang --top kudu_llrf -Wextra -Wpedantic --error-limit 50 -DFORMAL -DSYNTHESIS -f rtl/kudu_llrf.f
+	@for top in $(TOPS); do \
+	  echo "lint $$top"; \
+	  $(VERILATOR) --lint-only -Wall --top-module $$top -f rtl/$$top.f || exit 1; \
+	  slang --top $$top -Wextra -Wpedantic --error-limit 50 -q -f rtl/$$top.f || exit 1; \
+	  slang --top $$top -Wextra -Wpedantic --error-limit 50 -q -DFORMAL -DSYNTHESIS -f rtl/$$top.f || exit 1; \
+	done
 	@for f in $(SV_SOURCES); do verible-verilog-format --verify $$f || { echo "format: $$f"; exit 1; }; done
-	@echo "lint: clean"
+	@echo "lint: clean ($(TOPS))"
 
 # ---------------------------------------------------------------------------
 # elab: Yosys reads the whole design; no latch, loop, undriven or multi-driven net
 # ---------------------------------------------------------------------------
 elab:
-	mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/yosys.log -s flow/elab.ys
-	@echo "elab: clean"
+	@mkdir -p $(BUILD)/elab
+	@for top in $(TOPS); do \
+	  echo "elab $$top"; \
+	  TOP=$$top yosys -q -l $(BUILD)/elab/$$top.log -c flow/elab.tcl || exit 1; \
+	done
+	@echo "elab: clean ($(TOPS))"
 
 # ---------------------------------------------------------------------------
 # test: every unit and top-level test run, then the closing count

@@ -88,7 +88,7 @@ port                 dir  width        meaning
 ``cfg_i``            in   ``cfg_t``    configuration, sampled at each accepted trigger
 ``trig_i``           in   1            pulse trigger, asynchronous, rising edge
 ``interlock_i``      in   1            interlock, asynchronous, level (high = trip)
-``adc_strobe_o``     out  1            sample tick; ``adc_data_i`` is taken in this cycle
+``adc_strobe_o``     out  1            sample tick; ``adc_data_i`` is taken ``adc_delay`` cycles later
 ``adc_data_i``       in   ``DATA_W``   IF sample, signed, synchronous to ``clk_i``
 ``dac_update_o``     out  1            DAC strobe; ``dac_*_o`` hold the new value from this cycle
 ``dac_i_o``          out  ``DATA_W``   drive to the vector modulator, I
@@ -106,6 +106,15 @@ port                 dir  width        meaning
 ``busy_o``           out  1            sequencer not idle
 ``phase_o``          out  ``phase_e``  sequencer phase
 ``status_o``         out  ``status_t``  last pulse's status record and status-write outcome
+``mon_valid_o``      out  1            monitor sample valid (one cycle, section 6.9)
+``mon_u_i_o``        out  ``DATA_W``   monitor: u_k, the DAC value of the update, I
+``mon_u_q_o``        out  ``DATA_W``   monitor: u_k, Q
+``mon_v_i_o``        out  ``DATA_W``   monitor: v_k, the calibrated field y_k, I
+``mon_v_q_o``        out  ``DATA_W``   monitor: v_k, Q
+``mon_index_o``      out  16           monitor: sample index k
+``mon_phase_o``      out  2            monitor: 1 fill, 2 flattop, 3 decay
+``mon_first_o``      out  1            monitor: k = 0
+``mon_last_o``       out  1            monitor: k = n_all − 1
 ===================  ===  ===========  ==========================================================
 
 ``trig_i`` and ``interlock_i`` are the only asynchronous inputs; each passes a
@@ -130,7 +139,17 @@ field            bits   meaning
 ``rd_prot``      3      ARPROT of every read
 ``wr_cache``     4      AWCACHE of every write
 ``wr_prot``      3      AWPROT of every write
+``adc_delay``    4      cycles from ``adc_strobe_o`` to the cycle ``adc_data_i`` is
+                        taken, 0 to 14 (15 acts as 14)
 ===============  =====  ===========================================================
+
+``adc_delay`` covers a converter's pipeline latency or a vector-sum combiner in
+front of the block. Sampled at the trigger like the rest, it takes effect at
+the active-set load before the pulse's first sample, together with the
+descriptor, and holds until the next load (0 after reset): no capture strobe is
+in flight then, so no sample is taken twice or lost. The whole controller
+schedule of 6.3 counts from the capture cycle, so strobe to DAC is
+18 + ``adc_delay`` cycles, at most 32.
 
 5. Memory layouts
 =================
@@ -156,6 +175,7 @@ word  bits       field        format
 0     [34]       cap_en       capture u_k and v_k
 0     [35]       det_emu      detector input: 0 ADC pins, 1 emulator
 0     [36]       emu_ext      emulator drive: 0 controller DAC, 1 ext_drive pins
+0     [37]       pole_exact   emulator pole: 0 first-order (6.4), 1 exact (6.7)
 1     [15:0]     fill_len     samples, unsigned
 1     [31:16]    flat_len     samples, unsigned
 1     [47:32]    decay_len    samples, unsigned
@@ -164,7 +184,7 @@ word  bits       field        format
 3     [31:0]     ff_base      byte address, 8-byte aligned
 3     [63:32]    ucap_base    byte address, 8-byte aligned
 4     [31:0]     vcap_base    byte address, 8-byte aligned
-4     [63:32]    status_base  byte address, 16-byte aligned
+4     [63:32]    status_base  byte address, 32-byte aligned
 5     complex    C            Q3.(DATA_W-3) per component
 6     complex    D            Q3.(DATA_W-3) per component
 7     complex    u0           Q1.(DATA_W-1) per component
@@ -228,7 +248,7 @@ Each component is sign-extended to its 32-bit lane.
 5.4 Status record
 -----------------
 
-Two words at ``status_base`` (16-byte aligned), written as one 2-beat INCR
+Four words at ``status_base`` (32-byte aligned), written as one 4-beat INCR
 burst after every capture write of the pulse has its response.
 
 ====  ========  ================  ================================================
@@ -236,10 +256,14 @@ word  bits      field             meaning
 ====  ========  ================  ================================================
 0     [31:0]    tag               tag of the descriptor the pulse ran (or read)
 0     [63:32]   pulse_count       accepted triggers since reset, this one included
-1     [15:0]    flags             bits below
-1     [31:16]   abort_index       first sample index suppressed by the abort
-1     [47:32]   sat_count         fill/flattop samples with any saturation
-1     [63:48]   ignored_trigs     triggers during this pulse, saturating
+1     [31:0]    flags             bits below
+1     [47:32]   abort_index       first sample index suppressed by the abort
+1     [63:48]   sat_count         fill/flattop samples with any drive saturation
+2     [15:0]    ignored_trigs     triggers during this pulse, saturating
+2     [31:16]   emu_sat_count     pulse samples whose emulator update clipped
+2     [63:32]   reserved          written as zero
+3     [31:0]    peak_drive_sq     peak of |u_k|², unsigned, LSB 2^-31 (6.8)
+3     [63:32]   peak_field_sq     peak of |y_k|², unsigned, LSB 2^-31 (6.8)
 ====  ========  ================  ================================================
 
 ===  ===============  ====================================================
@@ -261,14 +285,20 @@ bit  flag             set when
 13   interlock        interlock asserted in a run phase
 14   trig_ignored     at least one trigger was ignored
 15   saturated        ``sat_count`` is not zero
+16   emu_state_sat    the emulator state clipped in a pulse sample's update
+17   emu_out_sat      the emulator output or IF sample clipped in a pulse
+                      sample's update
+31:18 reserved        zero
 ===  ===============  ====================================================
 
 Flags are sticky within a pulse. After an abort only rd_err and wr_err (by
 responses that drain) and trig_ignored with its count can still be added;
 ``sat_count`` includes the sample whose DAC load came before the abort. ``abort_index`` is zero unless
-aborted is set. ``status_o`` holds the record of the last pulse together with
-``written`` (the record was written and answered OKAY) and ``wr_err`` (the
-status write was answered with an error).
+aborted is set. The statistics of 6.8 (emu_sat_count, both emulator flags and
+both peaks) are zero for a pulse that never ran a sample. ``status_o`` holds
+the record of the last pulse together with ``written`` (the record was written
+and answered OKAY) and ``wr_err`` (the status write was answered with an
+error).
 
 6. Number formats and arithmetic
 ================================
@@ -299,6 +329,10 @@ detuning accum.      48-bit,        [-2^-3, 2^-3)               2^-50
                      LSB 2^-50
 emulator state       Q2.(S-2),      [-2, 2)                     2^-30 at S = 32
                      S = STATE_W
+exact pole datapath  Q2.38,         [-2, 2)                     2^-38
+                     40-bit
+squared magnitude    32-bit         [0, 2)                      2^-31
+peaks                unsigned
 ===================  =============  ==========================  ==================================
 
 Requirement check at N = 18 and T = 1 µs: GAIN reaches ±255.99 at 1/512; C and
@@ -370,15 +404,21 @@ The path is a fixed pipeline around one shared complex multiplier
 times per sample: for C, GAIN and D. No stage holds more than one partial
 product of an 18×18 multiply or one add of at most 38 bits followed by a
 saturation select. The latency from ``adc_strobe_o`` to ``dac_update_o`` is a
-constant ``L_CTRL`` of at most 32 cycles, the same every sample.
+constant ``L_CTRL`` = 18 + ``adc_delay`` of at most 32 cycles, the same every
+sample of a pulse.
 
-Schedule (cycle 0 = tick; ``L_CTRL`` = 18, measured as
-``strobe_to_dac_cycles`` by ``unit_ctrl`` and every top-level run):
+Schedule (cycle 0 = the capture cycle, ``adc_delay`` cycles after the tick;
+the table entry of the sample is taken at the tick itself and held; strobe to
+DAC is ``L_CTRL`` = 18 + ``adc_delay``, measured as ``strobe_to_dac_cycles`` by
+``unit_ctrl`` and every top-level run, at delays 0, 7 and 14 by
+``top_adc_delay``):
 
 =======  ================================================================
 cycle    stage
 =======  ================================================================
-0        table entry registered (zero when nothing is popped)
+tick     table entry registered from the staging register (zero when
+         nothing is popped)
+0        IF mux registers x_k (``adc_data_i`` or the emulator's IF sample)
 2        detector output; operands C, x registered
 3–5      C·x in the shared multiplier
 6        y = sat(round(C·x)): one 38-bit rounding add and a clip
@@ -402,26 +442,42 @@ the next update, and stay zero until the next pulse starts.
 6.4 Emulator: Eq. (3) in the delta form
 ---------------------------------------
 
-The emulator implements v_k = E_k·v_(k-1) + F·(u_k − ub_k) with
-E_k = (1 − ω½T) + iΔω_kT, computed as
+The emulator implements v_k = E_k·v_(k-1) + F·(u_k − ub_k), computed as
 
-  v_k = v_(k-1) + (−ω½T + iΔω_kT)·v_(k-1) + F·(u_k − ub_k)
+  v_k = v_(k-1) + (E_k − 1)·v_(k-1) + F·(u_k − ub_k)
 
-so that the small ω½T·v term is formed at full precision instead of being lost
-in a product with (1 − ω½T). With S = STATE_W, SF = S − 2 state fraction bits,
-a = ω½T, d = Δω_kT, (Fr, Fi) = F (all E format), state (vr, vi) and
-er = ur − ubr, ei = ui − ubi (exact, N + 1 bits):
+so that the small (E_k − 1)·v term is formed at full precision instead of
+being lost in a product with E_k. E_k − 1 = −A + iB, with two E-format
+coefficients (A, B) per update that depend on the descriptor's pole form:
 
-  Sr = vr·2^34 − a·vr − d·vi + (Fr·er − Fi·ei)·2^(SF−N+1)
+===========  ==============================  ===================================
+pole form    E_k                             (A, B) of the update of sample k
+===========  ==============================  ===================================
+first-order  (1 − ω½T) + iΔω_kT (Eq. (3))    (ω½T, Δω_kT), every update
+exact        exp(−ω½T)·(cos Δω_kT +          ``pole(ω½T, Δω_kT)`` of 6.7 for a
+             i·sin Δω_kT) (Eq. (9))          pulse sample; held otherwise
+===========  ==============================  ===================================
 
-  Si = vi·2^34 − a·vi + d·vr + (Fr·ei + Fi·er)·2^(SF−N+1)
+With S = STATE_W, SF = S − 2 state fraction bits, (Fr, Fi) = F (E format),
+state (vr, vi) and er = ur − ubr, ei = ui − ubi (exact, N + 1 bits):
+
+  Sr = vr·2^34 − A·vr − B·vi + (Fr·er − Fi·ei)·2^(SF−N+1)
+
+  Si = vi·2^34 − A·vi + B·vr + (Fr·ei + Fi·er)·2^(SF−N+1)
 
   vr ← sat_S(round(Sr, 34)),   vi ← sat_S(round(Si, 34))
+
+The first-order form is the arithmetic of every earlier release, bit for bit.
 
 Sr and Si are exact integers with LSB 2^-(34+SF), at most STATE_W + 35 bits
 wide. The
 output to the IF mux and the monitor is v rounded to DATA_W:
 ``v_out = sat_N(round(v, SF − N + 1))``.
+
+Saturation flags of an update, reported with ``v_valid_o``: ``state_sat`` when
+either ``sat_S`` clipped, ``out_sat`` when either component of ``v_out``
+clipped or the IF sample's negation (6.6) clipped. They feed the pulse
+statistics of 6.8.
 
 Update schedule: the emulator takes u_k at sample k's DAC update and finishes
 in 41 cycles (limit 64; measured as ``emu_update_cycles`` by
@@ -444,7 +500,9 @@ Inputs per sample:
 - beam ub_k: the descriptor's ub when the sample's ``beam`` role is set
   (sample index in [ub_start, ub_start + ub_len) of a running, not aborted
   pulse), else zero;
-- d = Δω_kT from the detuning generator; a, F from the active descriptor.
+- (A, B) from the pole unit (6.7), which takes ω½T and the pole form from the
+  active descriptor and Δω_kT from the detuning generator; F from the active
+  descriptor.
 
 State clear: the update of a pulse's first sample starts from v_(k-1) = 0, so
 v_0 = F·(u_0 − ub_0) rounded. Between pulses the emulator keeps updating every
@@ -461,16 +519,17 @@ below the output's resolution. The model self-check ``decay_stall`` in
 ``make test`` (run ``model_selfcheck``) measures both cases: 366 LSB for the
 19-bit state, none for 32 bits.
 
-Decay against exp(−ω½kT). With u = 0, Eq. (3) decays as (1 − ω½T)^k, which
-equals the continuous |v_0|·exp(−ω½kT) of the paper's Eq. (9) to first order
-only: the two differ by at most |v_0|·ω½T/(2e), 25 LSB for a state filled to
-0.77 of full scale and below 1 LSB for |v_0| under about 1,000 LSB. The
-emulator follows (1 − ω½T)^k within 1 LSB at every amplitude and
-exp(−ω½kT) within that first-order gap plus 1 LSB (``model_selfcheck``).
-A host that wants the decay to follow exp(−ω½kT) itself programs
-``w_half_t`` = 1 − exp(−ω½T) (23,407,952 for TESLA instead of 23,423,913);
-without detuning the decay then follows the exponential within 0.5 LSB
-(``host_rule_decay_vs_exp_lsb``, ``unit_emulator``).
+First-order decay against exp(−ω½kT). With u = 0 and no detuning the
+first-order form decays as (1 − ω½T)^k, which equals the continuous
+|v_0|·exp(−ω½kT) of the paper's Eq. (9) to first order only: the gap
+|v_0|·(exp(−ω½kT) − (1 − ω½T)^k) peaks near k = 1/ω½T at about
+|v_0|·ω½T/(2e): for TESLA (ω½T = 1.3635·10⁻³) 25 LSB of 18 bits for |v_0| at 0.77 of full scale, below
+1 LSB for |v_0| under about 1,000 LSB. With detuning, |E| = ((1 − ω½T)² +
+(Δω_kT)²)^½ > 1 − ω½T, and the gap grows further. This is a property of the
+first-order form, not an error: the emulator follows |E|^k within 1 LSB at
+every amplitude (``unit_emulator``, ``model_selfcheck``). A decay that
+follows exp(−ω½kT) uses the exact form; the host always programs the
+physical ω½T.
 
 6.5 Detuning generator
 ----------------------
@@ -513,10 +572,136 @@ p      IF sample
 Negation saturates as in 6.2. The emulator recomputes its IF output after each
 update, for the phase of the next tick, and holds it until then (``emu_if_o``).
 
+6.7 Exact pole
+--------------
+
+In the exact form the emulator follows the reference paper's Eq. (9)
+(section 3), the discrete solution of the continuous cavity:
+|v_k| = |v_(k-1)|·exp(−ω½T) and φ_k = φ_(k-1) + Δω_kT with u = 0. The pole
+unit ``kudu_pole`` forms E_k = exp(−ω½T)·(cos Δω_kT + i·sin Δω_kT) from the
+same ω½T field and the detuning generator's Δω_kT, with shift-and-add
+(CORDIC) iterations only: no multiplier.
+
+Arithmetic. Every quantity is a 40-bit two's complement Q2.38 integer
+(``kudu_pkg::PoleW``, ``PoleFrac``); ``>>>`` is an arithmetic shift right
+(floor); σ = +1 when z ≥ 0, else −1; all adds are exact in 40 bits.
+
+1. Once per pulse, from the active ω½T = a (E format, LSB 2^-34), hyperbolic
+   iterations give r = exp(−a)/K_c:
+
+   x = X0, y = 0, z = −a·2^4; for each step s = 0 … 35 with shift
+   i = ``PoleHypShift[s]`` (3, 4, 4, 5, …, 13, 13, 14, …, 36):
+
+     x ← x + σ·(y >>> i),  y ← y + σ·(x >>> i),  z ← z − σ·``PoleAtanh[s]``
+
+   (x and y both from the values before the step); then r = x + y.
+
+2. For each sample, with d = Δω_kT (E format), circular iterations rotate r:
+
+   x = r, y = 0, z = d·2^4; for each step s = 0 … 33 with shift i = 3 + s:
+
+     x ← x − σ·(y >>> i),  y ← y + σ·(x >>> i),  z ← z − σ·``PoleAtan[s]``
+
+3. A = sat_32(2^34 − round(x, 4)), B = sat_32(round(y, 4)), with round and
+   sat of section 6; then E_k = (1 − A·2^-34) + i·B·2^-34.
+
+Constants (``kudu_pkg``): ``PoleAtanh[s]`` = round(atanh(2^-i)·2^38) for the
+step's shift i, ``PoleAtan[s]`` = round(atan(2^-(3+s))·2^38),
+``PoleX0`` = round(2^38/(K_h·K_c)) with K_h = Π sqrt(1 − 2^-2i) over the 36
+hyperbolic steps and K_c = Π sqrt(1 + 2^-2i) over i = 3 … 36, so the gains of
+both runs cancel in X0. The values are the formulas evaluated with 60 decimal
+digits; IEEE double precision rounds every one of them the same way, no
+value lying within 0.04 LSB of a rounding tie. The shifts start at 3
+because |a| and |d| are below 2^-3: the hyperbolic steps from 3 sum to 0.31
+and the circular ones to 0.25, so both converge over the whole E-format
+range; shift 4 and 13 repeat, as hyperbolic convergence requires.
+
+Accuracy. The residual angle after the last step is below atan(2^-36) <
+2^-36. Each of the 70 steps drops less than 2^-38 in x and in y by the floor
+of its shift, and the final rounding adds at most 2^-35 per component, so
+
+  | |E_k| − exp(−ω½T) | ≤ 2^-36 + 70·2^-38·√2 + 2^-34.5 < 2^-31,
+  | arg E_k − Δω_kT |   < 2^-31   (rad),
+
+over the whole range a ∈ [0, 2^-3), d ∈ [−2^-3, 2^-3). Evaluated on 3,000
+random and all corner (a, d) pairs both errors stay below 2^-33 (the model's
+self-check ``pole_accuracy`` in ``model_selfcheck``). Over a MAX_SAMPLES decay
+the magnitude error of E adds up to at most 4096·2^-31 = 2^-19 relative, 0.25
+LSB of 18 bits at full scale, so the exact decay follows
+|v_0|·exp(−ω½kT) within 1 LSB with the state and output roundings
+(``unit_emulator_decay_exp``). The per-sample phase step of the state
+follows Δω_kT within 2^-31 + 2^-30.5/|v_k| rad (the state rounding of 6.4 moves
+v by at most 2^-30.5); seen on the 18-bit output the second term is
+2^-17.5·(1/|v_k| + 1/|v_(k-1)|).
+
+Which (A, B) an update uses. For every update of a pulse sample (role
+``active``, index k ≥ 0) of an exact-form pulse, (A, B) = pole(a, d_k), with
+d_k the detuning generator's value after sample k's decision. Every other
+update (between pulses, samples suppressed by an abort, a pulse that never
+reached its first sample) keeps the (A, B) of the update before it. A
+first-order pulse uses (a, d) at every update, as in 6.4. Since sample 0 starts
+from v = 0, its (A, B) first matters at the next update: the unit may deliver
+pole(a, d_0) as late as that.
+
+Schedule. r is formed after the active-set load; pole(a, d_k) must be ready by
+the update of sample k ≥ 1 and stay stable through it; the emulator's update
+still ends at most 64 cycles after the DAC update, and all of it works at
+SAMPLE_DIV = 128 for every ``adc_delay``. d_k is known only at sample k's
+decision, one cycle before its update, so the unit works a sample ahead: from
+the role's ``next_slope`` and the detuning generator's candidate value for that
+step it forms pole(a, d_(k+1)) in the idle cycles after sample k's decision,
+and keeps pole(a, d_k) for a sample that does not step (decay, an abort).
+At the first sample it forms both pole(a, d_0) and pole(a, d_0 + step).
+
+6.8 Pulse statistics
+--------------------
+
+``kudu_monitor`` keeps, per pulse, the figures of the status record's words 2
+and 3. They clear when ``busy_o`` rises (an accepted trigger) and cover the
+pulse samples only: the updates whose role has ``active``.
+
+=================  =====================================================================
+figure             definition
+=================  =====================================================================
+peak_drive_sq      max over pulse samples of min(2^32 − 1, floor((u_I² + u_Q²)/2^3)),
+                   u the DAC value of the update (u_I, u_Q in Q1.(N−1), N = 18: the
+                   squares' LSB is 2^-34, so the result's LSB is 2^-31)
+peak_field_sq      the same for y, the calibrated field of the update
+emu_sat_count      pulse samples whose emulator update set ``state_sat`` or ``out_sat``
+                   (6.4), saturating at 2^16 − 1
+emu_state_sat,     sticky: any pulse sample's update set ``state_sat`` / ``out_sat``
+emu_out_sat
+=================  =====================================================================
+
+The squares use ``kudu_mul`` (one 18×18 product per stage). The emulator's
+flags for sample k come with ``v_valid_o``, up to 64 cycles after the DAC
+update, so the drain (8.1) waits for ``kudu_monitor``'s ``idle_o``: no square
+or emulator result of a pulse sample is still on its way when the record is
+frozen.
+
+6.9 Monitor port
+----------------
+
+A per-sample stream for companion blocks (vector sum, identification,
+interlock), registered in ``kudu_monitor``:
+
+- ``mon_valid_o`` is high for one cycle, the cycle after ``dac_update_o``, for
+  every pulse sample (fill, flattop and decay samples of a running pulse that
+  is not aborted); never between pulses or for a sample suppressed by an abort.
+- ``mon_u_*_o``: the DAC value of that update (zero in decay);
+  ``mon_v_*_o``: the controller's calibrated field y_k of that sample, from the
+  ADC pins or the emulator as ``det_emu`` selects (the v_k of the capture);
+  ``mon_index_o``: k; ``mon_phase_o``: 1 fill, 2 flattop, 3 decay
+  (``kudu_pkg::MonFill`` …); ``mon_first_o``: k = 0; ``mon_last_o``:
+  k = n_all − 1.
+- The outputs hold between valids. An aborted pulse ends its stream without a
+  last mark; ``busy_o`` and ``phase_o`` tell a companion that it is over.
+
+
 7. Sample timeline
 ==================
 
-Cycle 0 is the tick of sample k; L = L_CTRL.
+Cycle 0 is the tick of sample k; D = ``adc_delay``; L = L_CTRL = 18 + D.
 
 ::
 
@@ -533,10 +718,16 @@ Cycle 0 is the tick of sample k; L = L_CTRL.
    emu_v_valid                                    ▔  (v_k, emu_if_o for k+1)
    active load                                                ▔ (before sample 0)
 
-- cycle 0: ``adc_strobe_o``; the IF mux registers x_k; the sequencer updates the
-  sample role; a fill or flattop sample pops its table entry.
+- cycle 0: ``adc_strobe_o``; the sequencer updates the sample role; a fill or
+  flattop sample pops its table entry from the staging register, which refills
+  from the FIFO head (section 9).
+- cycle D: the IF mux registers x_k (``adc_data_i`` or the emulator's IF
+  sample); the controller's schedule (6.3) counts from here.
+- cycle L − 1: the decision cycle: the controller takes the role; the detuning
+  generator steps; the pole unit selects (A, B).
 - cycle L: ``dac_update_o``; the capture FIFO takes (u_k, v_k) when the role has
   ``capture``; the emulator takes u_k.
+- cycle L + 1: the monitor port shows sample k (6.9).
 - by cycle L + 64: the emulator's v_k, its monitor strobe and the IF sample for
   tick k+1.
 - cycle SAMPLE_DIV − 1 (pre-tick): before a pulse's first sample the shadow
@@ -572,9 +763,10 @@ Cycle 0 is the tick of sample k; L = L_CTRL.
 - Wait-start: the first sample is the ``start_delay``-th tick after the
   trigger's synchronized edge (ticks in the edge's own cycle do not count).
   At the pre-tick before it the sequencer checks that the descriptor is
-  accepted and the prefetch FIFO is primed (16 entries, or all the pulse's
-  table entries if fewer). If so it loads the active set; else the pulse
-  aborts with late_start and abort_index 0.
+  accepted and the prefetch is primed (17 entries: the staging register and
+  16 in the FIFO, or all the pulse's table entries if fewer). If so it loads
+  the active set (and the sampled ``adc_delay``); else the pulse aborts with
+  late_start and abort_index 0.
 - Fill, flattop, decay: ``fill_len``, ``flat_len``, ``decay_len`` samples; a
   zero-length phase is passed over. Sample index k runs from 0 at the first
   sample through the end of decay.
@@ -606,15 +798,36 @@ wait-start     accepted                         tick after the active-set load: 
                                                 non-empty of fill, flattop, decay; abort: drain
 fill, flattop, at the tick of the kind's first  the last sample's DAC update: drain (normal);
 decay          sample                           abort cause: drain
-drain          as above                         read side, write side and capture idle, and no
-                                                fetch pending, two cycles in a row: status
+drain          as above                         read side, write side, capture and
+                                                ``kudu_monitor`` idle, and no fetch pending,
+                                                two cycles in a row: status
 status         from drain                       no write: next cycle; else the write's response
 done           irq set on entry; status_o       next cycle: idle
                updated
 =============  ===============================  =============================================
 
 - An abort cause seen in cycle c clears the role at c+1 and raises
-  ``force_zero`` at c+2; the DAC is zero at c+3. From the ``interlock_i`` pin
+  ``force_zero`` at c+2; the DAC is zero at c+3. The cycle each cause is seen
+  in is fixed, so a model predicts abort_index from the bus event alone:
+
+  ===========================  ==================================================
+  cause                        seen by the sequencer in cycle
+  ===========================  ==================================================
+  RRESP error on a table beat  h + 2, h the cycle of the R beat's handshake
+  BRESP error on a capture     h + 2, h the cycle of the B handshake
+  burst
+  capture overflow             u + 1, u the ``dac_update_o`` cycle whose push
+                               found the capture FIFO full
+  underrun                     the tick of the fill or flattop sample whose
+                               staging register is empty
+  interlock                    p + 2, p the first cycle ``interlock_i`` is high
+                               at a clock edge (the two-flop synchronizer)
+  late start                   the pre-tick before the first sample
+  ===========================  ==================================================
+
+  With the decision cycle of sample k at t_k + L − 1 (t_k its tick), a cause
+  seen in cycle c gives abort_index = the smallest k with c < t_k + L − 1,
+  at most n_all; an underrun at sample k gives k. From the ``interlock_i`` pin
   that is 5 cycles including the synchronizer (measured as
   ``interlock_to_zero_cycles`` by ``top_errors``).
 - An abort during the fetch lets the burst finish; the fetch then strobes its
@@ -688,7 +901,11 @@ field         set when
 ============  ===========================================================
 active        the sample is fill, flattop or decay of a pulse, not aborted
 first         sample index 0 (with active)
+last          sample index n_all − 1 (with active)
 slope         SlopeFill in fill, SlopeFlat in flattop, else SlopeNone
+next_slope    the slope sample index + 1 will have if the pulse runs on:
+              SlopeFill, SlopeFlat, or SlopeNone when it is a decay sample
+              or past the end (with active)
 drive_en      fill or flattop, not aborted
 capture       active and cap_en
 beam          active and index in [ub_start, ub_start + ub_len)
@@ -706,7 +923,7 @@ With n_tab = fill_len + flat_len and n_all = n_tab + decay_len:
 - align_err: any used base not 8-byte aligned, or its buffer's last byte at or
   above 2^AXI_AW: SP and GAIN (n_tab words) when fb_en, FF (n_tab words) when
   ff_en, u and v capture (n_all words) when cap_en; or the status base not
-  16-byte aligned or its record beyond 2^AXI_AW (then status_ok is clear).
+  32-byte aligned or its record beyond 2^AXI_AW (then status_ok is clear).
 
 9. AXI4 subset and traffic
 ==========================
@@ -747,9 +964,17 @@ With n_tab = fill_len + flat_len and n_all = n_tab + decay_len:
   In steady state both run one-beat bursts; after a stall they catch up with
   full ones. The prefetch FIFO is then full (16 entries) and the capture FIFO
   nearly empty whenever a stall begins. The target is a 16 µs stall on either
-  side. A read stall that starts just after a pop, with that pop's refill
-  still in flight, leaves 15 landed entries: the worst case then falls short
-  of 16 µs by the refill latency (see the README's known issues). Capture
+  side, at every phase of the stall against the tick.
+- Staging register. The prefetch hands the controller its entry from a
+  staging register in front of the FIFO. At the tick of sample k the
+  controller takes entry k from it and the FIFO head (entry k+1) moves in at
+  once; when the FIFO is empty then, the register refills as soon as the
+  entry lands, and a fill or flattop tick that finds the register empty is an
+  underrun. The slot entry k+1 leaves is freed at sample k's tick, so its
+  refill is asked for one sample earlier than without the register: a read
+  stall that starts just after a tick, with that refill still in flight,
+  still finds entries k+1 … k+16 landed, which covers 16 µs at SAMPLE_DIV =
+  500 whatever its phase (``unit_prefetch_stall16``, ``top_stall``). Capture
   entries are freed when the v burst's last W beat is accepted. The status
   write is honoured while ``abort`` is still high.
 - The prefetch and capture take ``start`` only with nothing of the previous
@@ -788,14 +1013,17 @@ Datapath
 ::
 
   kudu_sample_timer #(SAMPLE_DIV)
+    in  adc_delay_i[4]                                   the active delay (values above 14 act as 14)
     out tick_o, pre_tick_o, if_phase_o[2]
+    out capture_o                                        adc_delay_i cycles after tick_o (with it at 0)
 
   kudu_iq_detector #(DATA_W)
     in  valid_i, x_i[N], phase_i[2]
     out valid_o, i_o[N], q_o[N]                          (latency 1)
 
   kudu_ctrl_path #(DATA_W)
-    in  tick_i                                           sample start
+    in  tick_i                                           sample start: table entry taken
+    in  capture_i                                        cycle 0 of the schedule (6.3)
     in  tab_pop_i, tab_sp_re_i[N], tab_sp_im_i[N],       entry taken at the tick when popped
         tab_gain_re_i[N], tab_gain_im_i[N], tab_ff_re_i[N], tab_ff_im_i[N]
     in  det_valid_i, det_i_i[N], det_q_i[N]              detector output
@@ -813,12 +1041,35 @@ Datapath
     in  first_i, slope_i (slope_sel_e)                   the role's, taken with sample_i
     in  start_i[32], fill_slope_i[32], flat_slope_i[32]
     out dw_o[32]
+    out dw_fill_o[32], dw_flat_o[32]                     dw after a fill / flattop step from the
+                                                         present acc (for the pole unit's look-ahead)
+
+  kudu_pole
+    in  load_i                                           the active-set load: form r from w_half_t_i
+    in  exact_i, w_half_t_i[32]                          active pole form and ω½T
+    in  sample_i, active_i, first_i, slope_i,            the decision cycle and the role taken there
+        next_slope_i
+    in  dw_i[32], dw_fill_i[32], dw_flat_i[32]           from kudu_detuning
+    out coef_a_o[32], coef_b_o[32]                       (A, B) of 6.4/6.7, from the cycle after
+                                                         sample_i, stable through the update
 
   kudu_emulator #(DATA_W, STATE_W)
     in  upd_i, first_i, if_phase_i[2]                    first_i and if_phase_i taken with upd_i
     in  drive_re_i[N], drive_im_i[N], beam_re_i[N], beam_im_i[N]   taken with upd_i
-    in  w_half_t_i[32], dw_i[32], f_re_i[32], f_im_i[32]           stable during an update
+    in  coef_a_i[32], coef_b_i[32], f_re_i[32], f_im_i[32]         stable during an update
     out busy_o, if_o[N], v_valid_o, v_re_o[N], v_im_o[N]
+    out state_sat_o, out_sat_o                           with v_valid_o (6.4)
+
+  kudu_monitor #(DATA_W)
+    in  busy_i                                           sequencer busy: its rise clears the statistics
+    in  dac_update_i, upd_role_i (sample_role_t)         the controller's update and its role
+    in  u_re_i[N], u_im_i[N], y_re_i[N], y_im_i[N]       DAC value and field of the update
+    in  emu_valid_i, emu_state_sat_i, emu_out_sat_i      the emulator's v_valid_o and flags
+    out mon_valid_o, mon_u_re_o[N], mon_u_im_o[N], mon_v_re_o[N], mon_v_im_o[N],
+        mon_index_o[16], mon_phase_o[2], mon_first_o, mon_last_o       (6.9)
+    out peak_drive_sq_o[32], peak_field_sq_o[32], emu_sat_count_o[16],
+        emu_state_sat_o, emu_out_sat_o                   (6.8)
+    out idle_o                                           nothing of a pulse sample pending
 
 Read and write ports
 --------------------
@@ -859,8 +1110,8 @@ Control
         fb_en_i, ff_en_i                                 taken at start_i
     in  abort_i                                          level: issue no new burst
     read port (prefix rd_, with tag: 0 SP, 1 GAIN, 2 FF)
-    in  pop_i
-    out entry_valid_o, primed_o
+    in  pop_i                                            at the tick: take the staging register
+    out entry_valid_o, primed_o                          staging register full; 17 entries (or all)
     out rd_err_o                                         strobe: a table beat with RRESP error
     out sp_re_o[N], sp_im_o[N], gain_re_o[N], gain_im_o[N], ff_re_o[N], ff_im_o[N]
 
@@ -889,6 +1140,10 @@ Control
     out cap_start_o, cap_abort_o; in cap_overflow_i, cap_wr_err_i, cap_idle_i
     in  rd_err_i (table read error), rd_idle_i, wr_idle_i
     out stat_req_o, stat_addr_o[32], stat_rec_o (status_rec_t); in stat_done_i, stat_err_i
+    in  peak_drive_sq_i[32], peak_field_sq_i[32], emu_sat_count_i[16],
+        emu_state_sat_i, emu_out_sat_i, mon_idle_i       from kudu_monitor (6.8)
+    out adc_delay_o[4]                                   sampled cfg adc_delay, moved to the output
+                                                         at the active-set load; 0 after reset
     out role_o (sample_role_t), force_zero_o
     out phase_o (phase_e), busy_o, irq_o, status_o (status_t); in irq_ack_i
 
@@ -924,13 +1179,20 @@ run                           what it shows
 ``unit_emulator``             bit for bit against the model, 32 pulses; update time; decay
                               envelope |E|^k
 ``unit_emulator_w24``         the same at STATE_W = 24
-``unit_emulator_dp``          the RTL emulator's output against double precision
-``unit_emulator_decay_exp``   TESLA decay within 1 LSB of exp(−ω½kT) (fails: see 6.4)
+``unit_emulator_dp``          the RTL emulator's output against double precision, both forms
+``unit_emulator_decay_exp``   exact form: a MAX_SAMPLES TESLA decay within 1 LSB of
+                              |v_0|·exp(−ω½kT) and phase steps within 6.7's bound, at
+                              detuning 0, ±300 Hz and both ends of the range
+``unit_emulator_decay_first`` first-order form: the decay follows |E|^k; its gap to
+                              exp(−ω½kT) is the property of 6.4
+``unit_pole``                 the pole unit against the model: corners, random (a, d),
+                              look-ahead and hold, both forms, reset in operation
+``unit_monitor``              monitor stream and pulse statistics against the model
 ``unit_seq``                  phases, start delay, roles, every error-table row, irq, counts
 ``unit_desc_fetch``           decoding, tag tears, re-fetch limit, validation corners, sets
 ``unit_axi_master``           attributes, outstanding limits, steering, stability rules
 ``unit_prefetch``             burst rules, credit, disabled streams, priming, stall ridden out
-``unit_prefetch_stall16``     the 16 µs read stall at the worst of 7 phases (fails: 15.95 µs)
+``unit_prefetch_stall16``     the 16 µs read stall at the worst of at least 16 phases
 ``unit_capture``              addresses, data-before-request, overflow, abort, status write
 ``top_closed_loop``           feedback and FF on the emulator, several pulses
 ``top_back_to_back``          pulses back to back with different descriptors, ADC source,
@@ -942,7 +1204,16 @@ run                           what it shows
 ``top_errors``                every row of the error table, interlock timing
 ``top_saturation``            GAIN ±250 closed loop
 ``top_reset``                 reset in the middle of a pulse, from random initial state
+``top_exact_pole``            exact-form pulses through fill, flattop and decay, closed
+                              loop and with external drive
+``top_adc_delay``             ADC capture delay 0, 7 and 14 with a pipelined ADC model
+                              fed by a cavity model in the loop; strobe to DAC
+``top_emu_sat``               the emulator driven into saturation: flags and counts
 ============================  ==============================================================
+
+Every top-level run checks the monitor port and the whole 32-byte status
+record against the model, and the abort index of every abort kind exactly,
+from the bus event's cycle (8.1).
 
 Sign-off targets: ``make formal`` proves the control units' key properties
 (``flow/formal``); ``make coverage`` measures RTL line and branch coverage

@@ -17,18 +17,160 @@ package kudu_pkg;
   localparam int unsigned StateIntBits = 2;  // emulator state: Q2.(STATE_W-2)
 
   // ---------------------------------------------------------------------------
+  // Exact pole form: shift-add (CORDIC) evaluation of exp(-w_half_t) and of
+  // exp(-w_half_t) * (cos dw, sin dw), in Q2.38 (see the specification, "Exact pole")
+  // ---------------------------------------------------------------------------
+  localparam int unsigned PoleW = 40;
+  localparam int unsigned PoleFrac = 38;
+  localparam int unsigned PoleHypSteps = 36;
+  localparam int unsigned PoleCircSteps = 34;
+  localparam int unsigned PoleCircFirstShift = 3;  // circular step s shifts by 3 + s
+  // Hyperbolic steps: shift i of each step (4 and 13 repeat)
+  localparam logic [6-1:0] PoleHypShift[36] = '{
+      6'd3,
+      6'd4,
+      6'd4,
+      6'd5,
+      6'd6,
+      6'd7,
+      6'd8,
+      6'd9,
+      6'd10,
+      6'd11,
+      6'd12,
+      6'd13,
+      6'd13,
+      6'd14,
+      6'd15,
+      6'd16,
+      6'd17,
+      6'd18,
+      6'd19,
+      6'd20,
+      6'd21,
+      6'd22,
+      6'd23,
+      6'd24,
+      6'd25,
+      6'd26,
+      6'd27,
+      6'd28,
+      6'd29,
+      6'd30,
+      6'd31,
+      6'd32,
+      6'd33,
+      6'd34,
+      6'd35,
+      6'd36
+  };
+  // round(atanh(2^-i) * 2^38) for each hyperbolic step
+  localparam logic [PoleW-1:0] PoleAtanh[36] = '{
+      40'h080ac48e4f,
+      40'h04015622b5,
+      40'h04015622b5,
+      40'h02002ab112,
+      40'h0100055589,
+      40'h008000aaac,
+      40'h0040001555,
+      40'h00200002ab,
+      40'h0010000055,
+      40'h000800000b,
+      40'h0004000001,
+      40'h0002000000,
+      40'h0002000000,
+      40'h0001000000,
+      40'h0000800000,
+      40'h0000400000,
+      40'h0000200000,
+      40'h0000100000,
+      40'h0000080000,
+      40'h0000040000,
+      40'h0000020000,
+      40'h0000010000,
+      40'h0000008000,
+      40'h0000004000,
+      40'h0000002000,
+      40'h0000001000,
+      40'h0000000800,
+      40'h0000000400,
+      40'h0000000200,
+      40'h0000000100,
+      40'h0000000080,
+      40'h0000000040,
+      40'h0000000020,
+      40'h0000000010,
+      40'h0000000008,
+      40'h0000000004
+  };
+  // round(atan(2^-i) * 2^38), i = 3 + step
+  localparam logic [PoleW-1:0] PoleAtan[34] = '{
+      40'h07f56ea6ab,
+      40'h03feab76e6,
+      40'h01ffd55bbb,
+      40'h00fffaaade,
+      40'h007fff5557,
+      40'h003fffeaab,
+      40'h001ffffd55,
+      40'h000fffffab,
+      40'h0007fffff5,
+      40'h0003ffffff,
+      40'h0002000000,
+      40'h0001000000,
+      40'h0000800000,
+      40'h0000400000,
+      40'h0000200000,
+      40'h0000100000,
+      40'h0000080000,
+      40'h0000040000,
+      40'h0000020000,
+      40'h0000010000,
+      40'h0000008000,
+      40'h0000004000,
+      40'h0000002000,
+      40'h0000001000,
+      40'h0000000800,
+      40'h0000000400,
+      40'h0000000200,
+      40'h0000000100,
+      40'h0000000080,
+      40'h0000000040,
+      40'h0000000020,
+      40'h0000000010,
+      40'h0000000008,
+      40'h0000000004
+  };
+  // round(2^38 / (Kh * Kc)): Kh, Kc the products of sqrt(1 - 2^-2i), sqrt(1 + 2^-2i) over the steps
+  localparam logic [PoleW-1:0] PoleX0 = 40'h40223b694f;
+
+  // ---------------------------------------------------------------------------
   // Memory layouts
   // ---------------------------------------------------------------------------
   localparam int unsigned WordBytes = 8;  // AXI_DW = 64
   localparam int unsigned DescWords = 16;
   localparam int unsigned DescBytes = DescWords * WordBytes;  // 128, also its alignment
-  localparam int unsigned StatusWords = 2;
-  localparam int unsigned StatusBytes = StatusWords * WordBytes;  // 16, also its alignment
+  localparam int unsigned StatusWords = 4;
+  localparam int unsigned StatusBytes = StatusWords * WordBytes;  // 32, also its alignment
   localparam int unsigned SampleIdxW = 16;
   localparam int unsigned FifoDepth = 16;  // prefetch and capture FIFO entries
   localparam int unsigned MaxOutstanding = 4;  // AXI bursts in flight per direction
   localparam int unsigned PageBytes = 4096;  // no burst crosses this boundary
   localparam int unsigned LenW = 16;
+  localparam int unsigned PageBeatsW = $clog2(PageBytes / WordBytes) + 1;  // 1 to 512 beats
+
+  // Beats from a word address to the end of its 4 KB page (1 to 512): no burst
+  // may run past it.
+  function automatic logic [PageBeatsW-1:0] page_beats_left(input logic [31:0] addr);
+    localparam int unsigned PageOffW = $clog2(PageBytes);
+    localparam int unsigned WordOffW = $clog2(WordBytes);
+    logic [PageOffW-WordOffW-1:0] word_in_page;
+    word_in_page = addr[PageOffW-1:WordOffW];
+    return PageBeatsW'(PageBytes / WordBytes) - PageBeatsW'(word_in_page);
+  endfunction
+
+  // ADC capture delay: cycles from adc_strobe_o to the cycle adc_data_i is taken.
+  localparam int unsigned AdcDelayW = 4;
+  localparam int unsigned AdcDelayMax = 14;  // larger values act as this
 
   // Descriptor word indices
   localparam int unsigned DwTagFlags = 0;
@@ -52,6 +194,7 @@ package kudu_pkg;
   localparam int unsigned DfCapEn = 34;  // capture u_k and v_k
   localparam int unsigned DfDetEmu = 35;  // detector input: 0 ADC pins, 1 emulator
   localparam int unsigned DfEmuExt = 36;  // emulator drive: 0 controller, 1 ext pins
+  localparam int unsigned DfPoleExact = 37;  // emulator pole: 0 first-order, 1 exact
 
   // A complex value as it sits in one 64-bit word: real part in bits [31:0].
   // Data-width fields use the low DATA_W bits of each lane.
@@ -68,6 +211,7 @@ package kudu_pkg;
     logic                  cap_en;
     logic                  det_emu;
     logic                  emu_ext;
+    logic                  pole_exact;
     logic [LenW-1:0]       fill_len;
     logic [LenW-1:0]       flat_len;
     logic [LenW-1:0]       decay_len;
@@ -123,6 +267,7 @@ package kudu_pkg;
     desc.cap_en = word0[DfCapEn];
     desc.det_emu = word0[DfDetEmu];
     desc.emu_ext = word0[DfEmuExt];
+    desc.pole_exact = word0[DfPoleExact];
     desc.fill_len = word1[15:0];
     desc.flat_len = word1[31:16];
     desc.decay_len = word1[47:32];
@@ -146,12 +291,16 @@ package kudu_pkg;
     return desc;
   endfunction
 
-  // Status record, 16 bytes: word 0 is bits [63:0], word 1 bits [127:64].
+  // Status record, 32 bytes: word w is bits [64*w +: 64].
   typedef struct packed {
-    logic [15:0] ignored_trigs;  // word 1 [63:48], saturating
-    logic [15:0] sat_count;      // word 1 [47:32], saturating
-    logic [15:0] abort_index;    // word 1 [31:16]
-    logic [15:0] flags;          // word 1 [15:0], bits below
+    logic [31:0] peak_field_sq;  // word 3 [63:32], |y|^2 peak, unsigned, LSB 2^-31
+    logic [31:0] peak_drive_sq;  // word 3 [31:0], |u|^2 peak, unsigned, LSB 2^-31
+    logic [31:0] reserved;       // word 2 [63:32], written as zero
+    logic [15:0] emu_sat_count;  // word 2 [31:16], saturating
+    logic [15:0] ignored_trigs;  // word 2 [15:0], saturating
+    logic [15:0] sat_count;      // word 1 [63:48], saturating
+    logic [15:0] abort_index;    // word 1 [47:32]
+    logic [31:0] flags;          // word 1 [31:0], bits below
     logic [31:0] pulse_count;    // word 0 [63:32]
     logic [31:0] tag;            // word 0 [31:0]
   } status_rec_t;
@@ -172,6 +321,11 @@ package kudu_pkg;
   localparam int unsigned SfInterlock = 13;
   localparam int unsigned SfTrigIgnored = 14;
   localparam int unsigned SfSaturated = 15;
+  localparam int unsigned SfEmuStateSat = 16;  // emulator state clipped in a pulse sample
+  localparam int unsigned SfEmuOutSat = 17;  // emulator output or IF sample clipped
+
+  // Squared-magnitude peaks: |x|^2 of two DATA_W components, LSB 2^-31 of full scale^2.
+  localparam int unsigned PeakSqW = 32;
 
   // What status_o holds after each pulse.
   typedef struct packed {
@@ -184,14 +338,15 @@ package kudu_pkg;
   // Run-time configuration, sampled at each accepted trigger
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic        enable;       // accept triggers
-    logic        irq_en;       // raise irq_o at the end of each pulse
-    logic [31:0] desc_addr;    // descriptor address, 128-byte aligned
-    logic [15:0] start_delay;  // sample ticks from trigger to first sample (0 acts as 1)
-    logic [3:0]  rd_cache;     // ARCACHE
-    logic [2:0]  rd_prot;      // ARPROT
-    logic [3:0]  wr_cache;     // AWCACHE
-    logic [2:0]  wr_prot;      // AWPROT
+    logic                 enable;       // accept triggers
+    logic                 irq_en;       // raise irq_o at the end of each pulse
+    logic [31:0]          desc_addr;    // descriptor address, 128-byte aligned
+    logic [15:0]          start_delay;  // sample ticks from trigger to first sample (0 acts as 1)
+    logic [3:0]           rd_cache;     // ARCACHE
+    logic [2:0]           rd_prot;      // ARPROT
+    logic [3:0]           wr_cache;     // AWCACHE
+    logic [2:0]           wr_prot;      // AWPROT
+    logic [AdcDelayW-1:0] adc_delay;    // cycles from adc_strobe_o to taking adc_data_i (0 to 14)
   } cfg_t;
 
   // ---------------------------------------------------------------------------
@@ -217,13 +372,15 @@ package kudu_pkg;
 
   // Role of the current sample; the sequencer updates it at each tick edge.
   typedef struct packed {
-    logic                  active;    // fill, flattop or decay of a pulse, not aborted
-    logic                  first;     // sample index 0 of a pulse
-    slope_sel_e            slope;     // detuning slope of this sample
-    logic                  drive_en;  // fill or flattop, not aborted
-    logic                  capture;   // active and capture enabled
-    logic                  beam;      // active and inside the beam-loading window
-    logic [SampleIdxW-1:0] index;     // sample index within the pulse
+    logic                  active;      // fill, flattop or decay of a pulse, not aborted
+    logic                  first;       // sample index 0 of a pulse
+    logic                  last;        // sample index n_all - 1 of a pulse (with active)
+    slope_sel_e            slope;       // detuning slope of this sample
+    slope_sel_e            next_slope;  // slope of sample index + 1 if the pulse runs on
+    logic                  drive_en;    // fill or flattop, not aborted
+    logic                  capture;     // active and capture enabled
+    logic                  beam;        // active and inside the beam-loading window
+    logic [SampleIdxW-1:0] index;       // sample index within the pulse
   } sample_role_t;
 
   typedef struct packed {
@@ -235,6 +392,11 @@ package kudu_pkg;
   } fetch_result_t;
 
   localparam int unsigned DescRefetches = 3;  // re-fetches after the first read
+
+  // Monitor port phase code (mon_phase_o), valid with mon_valid_o.
+  localparam logic [1:0] MonFill = 2'd1;
+  localparam logic [1:0] MonFlattop = 2'd2;
+  localparam logic [1:0] MonDecay = 2'd3;
 
   // ---------------------------------------------------------------------------
   // Default AXI4 struct types (AXI_AW = 32, AXI_DW = 64, AXI_IW = 4)
