@@ -7,6 +7,7 @@ VJOBS ?= 2
 RTL_FILES := $(shell cat rtl/kudu_llrf.f)
 # Every top has its file list rtl/<top>.f: kudu_llrf and its companion blocks.
 TOPS := $(patsubst rtl/%.f,%,$(wildcard rtl/kudu_*.f))
+RST_SOURCES := $(wildcard doc/*.rst tb/coverage/*.rst tests/cases/*.rst)
 SV_SOURCES := $(wildcard rtl/*.sv tb/*/*.sv tb/*/*/*.sv flow/*/*.sv tests/*/*.sv)
 
 # Verilator builds for tests: assertions on, random initial state, no -march.
@@ -36,6 +37,7 @@ lint:
 	  slang --top $$top -Wextra -Wpedantic --error-limit 50 -q -DFORMAL -DSYNTHESIS -f rtl/$$top.f || exit 1; \
 	done
 	@for f in $(SV_SOURCES); do verible-verilog-format --verify $$f || { echo "format: $$f"; exit 1; }; done
+	@for f in $(RST_SOURCES); do python3 -m docutils --halt=warning --report=warning $$f /dev/null || { echo "rst: $$f"; exit 1; }; done
 	@echo "lint: clean ($(TOPS))"
 
 # ---------------------------------------------------------------------------

@@ -1,6 +1,6 @@
-=================================
+=====================================
 kudu-llrf digital core: specification
-=================================
+=====================================
 
 .. contents::
    :depth: 2
@@ -55,20 +55,20 @@ four samples per period of the 250 kHz IF.
 2. Parameters
 =============
 
-======================  =======  =============================  ======================================
-parameter               default  legal range                    notes
-======================  =======  =============================  ======================================
-``DATA_W``              18       18                             ADC, DAC, tables (units: 16 to 18)
-``STATE_W``             32       ``DATA_W`` + 2 to 32           emulator state; tested at 32 and 24
-``AXI_DW``              64       64                             the memory layouts are 64-bit words
-``MAX_SAMPLES``         4096     16 to 65535                    fill + flattop + decay
-``SAMPLE_DIV``          500      128 to 65535                   clock cycles per sample
-``AXI_AW``              32       13 to 32                       descriptor addresses are 32-bit
-``AXI_IW``              4        1 to 8                         one ID per direction (ID 0)
-``BURST_LEN``           8        2 to 16                        beats per burst at most
-``axi_req_t``           kudu_pkg type                           checked against the widths
-``axi_rsp_t``           kudu_pkg type                           checked against the widths
-======================  =======  =============================  ======================================
+======================  ========  =============================  ======================================
+parameter               default   legal range                    notes
+======================  ========  =============================  ======================================
+``DATA_W``              18        18                             ADC, DAC, tables (units: 16 to 18)
+``STATE_W``             32        ``DATA_W`` + 2 to 32           emulator state; tested at 32 and 24
+``AXI_DW``              64        64                             the memory layouts are 64-bit words
+``MAX_SAMPLES``         4096      16 to 65535                    fill + flattop + decay
+``SAMPLE_DIV``          500       128 to 65535                   clock cycles per sample
+``AXI_AW``              32        13 to 32                       descriptor addresses are 32-bit
+``AXI_IW``              4         1 to 8                         one ID per direction (ID 0)
+``BURST_LEN``           8         2 to 16                        beats per burst at most
+``axi_req_t``           kudu_pkg  type                           checked against the widths
+``axi_rsp_t``           kudu_pkg  type                           checked against the widths
+======================  ========  =============================  ======================================
 
 Every range is checked at elaboration; an illegal value stops elaboration.
 ``SAMPLE_DIV`` of at least 128 leaves room for the controller latency (at most
@@ -80,42 +80,42 @@ requirements at ``DATA_W`` = 18 only (at 16, GAIN's resolution would be
 3. Ports of ``kudu_llrf``
 =========================
 
-===================  ===  ===========  ==========================================================
-port                 dir  width        meaning
-===================  ===  ===========  ==========================================================
-``clk_i``            in   1            clock, 500 MHz
-``rst_ni``           in   1            asynchronous reset, active low
-``cfg_i``            in   ``cfg_t``    configuration, sampled at each accepted trigger
-``trig_i``           in   1            pulse trigger, asynchronous, rising edge
-``interlock_i``      in   1            interlock, asynchronous, level (high = trip)
-``adc_strobe_o``     out  1            sample tick; ``adc_data_i`` is taken ``adc_delay`` cycles later
-``adc_data_i``       in   ``DATA_W``   IF sample, signed, synchronous to ``clk_i``
-``dac_update_o``     out  1            DAC strobe; ``dac_*_o`` hold the new value from this cycle
-``dac_i_o``          out  ``DATA_W``   drive to the vector modulator, I
-``dac_q_o``          out  ``DATA_W``   drive to the vector modulator, Q
-``ext_drive_i_i``    in   ``DATA_W``   external drive into the emulator, I, taken at ``dac_update_o``
-``ext_drive_q_i``    in   ``DATA_W``   external drive into the emulator, Q
-``emu_if_o``         out  ``DATA_W``   emulator IF sample for the coming tick
-``emu_v_valid_o``    out  1            emulator update finished (one cycle)
-``emu_v_i_o``        out  ``DATA_W``   emulator field v_k rounded, I
-``emu_v_q_o``        out  ``DATA_W``   emulator field v_k rounded, Q
+===================  ===  =============  ===============================================================
+port                 dir  width          meaning
+===================  ===  =============  ===============================================================
+``clk_i``            in   1              clock, 500 MHz
+``rst_ni``           in   1              asynchronous reset, active low
+``cfg_i``            in   ``cfg_t``      configuration, sampled at each accepted trigger
+``trig_i``           in   1              pulse trigger, asynchronous, rising edge
+``interlock_i``      in   1              interlock, asynchronous, level (high = trip)
+``adc_strobe_o``     out  1              sample tick; ``adc_data_i`` is taken ``adc_delay`` cycles later
+``adc_data_i``       in   ``DATA_W``     IF sample, signed, synchronous to ``clk_i``
+``dac_update_o``     out  1              DAC strobe; ``dac_*_o`` hold the new value from this cycle
+``dac_i_o``          out  ``DATA_W``     drive to the vector modulator, I
+``dac_q_o``          out  ``DATA_W``     drive to the vector modulator, Q
+``ext_drive_i_i``    in   ``DATA_W``     external drive into the emulator, I, taken at ``dac_update_o``
+``ext_drive_q_i``    in   ``DATA_W``     external drive into the emulator, Q
+``emu_if_o``         out  ``DATA_W``     emulator IF sample for the coming tick
+``emu_v_valid_o``    out  1              emulator update finished (one cycle)
+``emu_v_i_o``        out  ``DATA_W``     emulator field v_k rounded, I
+``emu_v_q_o``        out  ``DATA_W``     emulator field v_k rounded, Q
 ``axi_req_o``        out  ``axi_req_t``  AXI4 master request channels
 ``axi_rsp_i``        in   ``axi_rsp_t``  AXI4 master response channels
-``irq_o``            out  1            end-of-pulse interrupt, level
-``irq_ack_i``        in   1            clears ``irq_o`` (synchronous)
-``busy_o``           out  1            sequencer not idle
-``phase_o``          out  ``phase_e``  sequencer phase
-``status_o``         out  ``status_t``  last pulse's status record and status-write outcome
-``mon_valid_o``      out  1            monitor sample valid (one cycle, section 6.9)
-``mon_u_i_o``        out  ``DATA_W``   monitor: u_k, the DAC value of the update, I
-``mon_u_q_o``        out  ``DATA_W``   monitor: u_k, Q
-``mon_v_i_o``        out  ``DATA_W``   monitor: v_k, the calibrated field y_k, I
-``mon_v_q_o``        out  ``DATA_W``   monitor: v_k, Q
-``mon_index_o``      out  16           monitor: sample index k
-``mon_phase_o``      out  2            monitor: 1 fill, 2 flattop, 3 decay
-``mon_first_o``      out  1            monitor: k = 0
-``mon_last_o``       out  1            monitor: k = n_all − 1
-===================  ===  ===========  ==========================================================
+``irq_o``            out  1              end-of-pulse interrupt, level
+``irq_ack_i``        in   1              clears ``irq_o`` (synchronous)
+``busy_o``           out  1              sequencer not idle
+``phase_o``          out  ``phase_e``    sequencer phase
+``status_o``         out  ``status_t``   last pulse's status record and status-write outcome
+``mon_valid_o``      out  1              monitor sample valid (one cycle, section 6.9)
+``mon_u_i_o``        out  ``DATA_W``     monitor: u_k, the DAC value of the update, I
+``mon_u_q_o``        out  ``DATA_W``     monitor: u_k, Q
+``mon_v_i_o``        out  ``DATA_W``     monitor: v_k, the calibrated field y_k, I
+``mon_v_q_o``        out  ``DATA_W``     monitor: v_k, Q
+``mon_index_o``      out  16             monitor: sample index k
+``mon_phase_o``      out  2              monitor: 1 fill, 2 flattop, 3 decay
+``mon_first_o``      out  1              monitor: k = 0
+``mon_last_o``       out  1              monitor: k = n_all − 1
+===================  ===  =============  ===============================================================
 
 ``trig_i`` and ``interlock_i`` are the only asynchronous inputs; each passes a
 two-flop synchronizer. ``adc_data_i``, ``ext_drive_*_i`` and ``irq_ack_i`` are
@@ -166,40 +166,40 @@ extension on write.
 16 words, 128 bytes, at a 128-byte aligned address, read as one 16-beat INCR
 burst.
 
-====  =========  ===========  ================================================
-word  bits       field        format
-====  =========  ===========  ================================================
-0     [31:0]     tag          any value; equal to word 15 when whole
-0     [32]       fb_en        feedback on: set-point and GAIN tables used
-0     [33]       ff_en        feed-forward on: FF table used
-0     [34]       cap_en       capture u_k and v_k
-0     [35]       det_emu      detector input: 0 ADC pins, 1 emulator
-0     [36]       emu_ext      emulator drive: 0 controller DAC, 1 ext_drive pins
-0     [37]       pole_exact   emulator pole: 0 first-order (6.4), 1 exact (6.7)
-1     [15:0]     fill_len     samples, unsigned
-1     [31:16]    flat_len     samples, unsigned
-1     [47:32]    decay_len    samples, unsigned
-2     [31:0]     sp_base      byte address, 8-byte aligned
-2     [63:32]    gain_base    byte address, 8-byte aligned
-3     [31:0]     ff_base      byte address, 8-byte aligned
-3     [63:32]    ucap_base    byte address, 8-byte aligned
-4     [31:0]     vcap_base    byte address, 8-byte aligned
-4     [63:32]    status_base  byte address, 32-byte aligned
-5     complex    C            Q3.(DATA_W-3) per component
-6     complex    D            Q3.(DATA_W-3) per component
-7     complex    u0           Q1.(DATA_W-1) per component
-8     [31:0]     F re         E format (32-bit, LSB 2^-34)
-8     [63:32]    F im         E format
-9     [31:0]     w_half_t     ω½T, E format, meant to be >= 0
-9     [63:32]    detune_start Δω_0·T, E format
-10    [31:0]     fill_slope   per-sample detuning step in fill, LSB 2^-46
-10    [63:32]    flat_slope   per-sample detuning step in flattop, LSB 2^-46
-11    complex    ub           beam-loading phasor, Q1.(DATA_W-1)
-12    [15:0]     ub_start     first sample index of the beam window
-12    [31:16]    ub_len       beam window length in samples
-13-14            reserved     ignored
-15    [31:0]     tag          copy of word 0's tag
-====  =========  ===========  ================================================
+=====  =========  ============  ==================================================
+word   bits       field         format
+=====  =========  ============  ==================================================
+0      [31:0]     tag           any value; equal to word 15 when whole
+0      [32]       fb_en         feedback on: set-point and GAIN tables used
+0      [33]       ff_en         feed-forward on: FF table used
+0      [34]       cap_en        capture u_k and v_k
+0      [35]       det_emu       detector input: 0 ADC pins, 1 emulator
+0      [36]       emu_ext       emulator drive: 0 controller DAC, 1 ext_drive pins
+0      [37]       pole_exact    emulator pole: 0 first-order (6.4), 1 exact (6.7)
+1      [15:0]     fill_len      samples, unsigned
+1      [31:16]    flat_len      samples, unsigned
+1      [47:32]    decay_len     samples, unsigned
+2      [31:0]     sp_base       byte address, 8-byte aligned
+2      [63:32]    gain_base     byte address, 8-byte aligned
+3      [31:0]     ff_base       byte address, 8-byte aligned
+3      [63:32]    ucap_base     byte address, 8-byte aligned
+4      [31:0]     vcap_base     byte address, 8-byte aligned
+4      [63:32]    status_base   byte address, 32-byte aligned
+5      complex    C             Q3.(DATA_W-3) per component
+6      complex    D             Q3.(DATA_W-3) per component
+7      complex    u0            Q1.(DATA_W-1) per component
+8      [31:0]     F re          E format (32-bit, LSB 2^-34)
+8      [63:32]    F im          E format
+9      [31:0]     w_half_t      ω½T, E format, meant to be >= 0
+9      [63:32]    detune_start  Δω_0·T, E format
+10     [31:0]     fill_slope    per-sample detuning step in fill, LSB 2^-46
+10     [63:32]    flat_slope    per-sample detuning step in flattop, LSB 2^-46
+11     complex    ub            beam-loading phasor, Q1.(DATA_W-1)
+12     [15:0]     ub_start      first sample index of the beam window
+12     [31:16]    ub_len        beam window length in samples
+13-14             reserved      ignored
+15     [31:0]     tag           copy of word 0's tag
+=====  =========  ============  ==================================================
 
 Unused bits are reserved and ignored. ``kudu_pkg::desc_decode`` is the one
 decoder of this map.
@@ -262,34 +262,34 @@ word  bits      field             meaning
 2     [15:0]    ignored_trigs     triggers during this pulse, saturating
 2     [31:16]   emu_sat_count     pulse samples whose emulator update clipped
 2     [63:32]   reserved          written as zero
-3     [31:0]    peak_drive_sq     peak of |u_k|², unsigned, LSB 2^-31 (6.8)
-3     [63:32]   peak_field_sq     peak of |y_k|², unsigned, LSB 2^-31 (6.8)
+3     [31:0]    peak_drive_sq     peak of \|u_k\|², unsigned, LSB 2^-31 (6.8)
+3     [63:32]   peak_field_sq     peak of \|y_k\|², unsigned, LSB 2^-31 (6.8)
 ====  ========  ================  ================================================
 
-===  ===============  ====================================================
-bit  flag             set when
-===  ===============  ====================================================
-0    done             the pulse ran to the end of decay without abort
-1    skipped          the pulse never started (descriptor rejected)
-2    aborted          the pulse started (or was waiting to) and was cut
-3    addr_err         descriptor address misaligned or out of range
-4    desc_bus_err     RRESP error on a descriptor beat
-5    torn             tags unequal after the last re-fetch
-6    len_err          lengths sum to zero or above MAX_SAMPLES
-7    align_err        a used base address misaligned or beyond AXI_AW
-8    late_start       not accepted and primed by the first sample
-9    underrun         prefetch FIFO empty at a fill or flattop tick
-10   rd_err           RRESP error on a table read
-11   wr_err           BRESP error on a capture write
-12   cap_overflow     capture FIFO full at a capture push
-13   interlock        interlock asserted in a run phase
-14   trig_ignored     at least one trigger was ignored
-15   saturated        ``sat_count`` is not zero
-16   emu_state_sat    the emulator state clipped in a pulse sample's update
-17   emu_out_sat      the emulator output or IF sample clipped in a pulse
-                      sample's update
-31:18 reserved        zero
-===  ===============  ====================================================
+=====  ===============  =====================================================
+bit    flag             set when
+=====  ===============  =====================================================
+0      done             the pulse ran to the end of decay without abort
+1      skipped          the pulse never started (descriptor rejected)
+2      aborted          the pulse started (or was waiting to) and was cut
+3      addr_err         descriptor address misaligned or out of range
+4      desc_bus_err     RRESP error on a descriptor beat
+5      torn             tags unequal after the last re-fetch
+6      len_err          lengths sum to zero or above MAX_SAMPLES
+7      align_err        a used base address misaligned or beyond AXI_AW
+8      late_start       not accepted and primed by the first sample
+9      underrun         prefetch FIFO empty at a fill or flattop tick
+10     rd_err           RRESP error on a table read
+11     wr_err           BRESP error on a capture write
+12     cap_overflow     capture FIFO full at a capture push
+13     interlock        interlock asserted in a run phase
+14     trig_ignored     at least one trigger was ignored
+15     saturated        ``sat_count`` is not zero
+16     emu_state_sat    the emulator state clipped in a pulse sample's update
+17     emu_out_sat      the emulator output or IF sample clipped in a pulse
+                        sample's update
+18–31  reserved         zero
+=====  ===============  =====================================================
 
 Flags are sticky within a pulse. After an abort only rd_err and wr_err (by
 responses that drain) and trig_ignored with its count can still be added;
@@ -379,9 +379,9 @@ from.
 Per sample, from the detector output x = (I, Q) and the table entry
 (SP, GAIN, FF) of this sample:
 
-============  ======================================================  ===============
+============  ======================================================  ================
 step          integer operation (exact unless stated)                 result
-============  ======================================================  ===============
+============  ======================================================  ================
 calibrate     y = sat_N(round(C·x, N−3)), complex product             Q1.(N-1)
 error         e = sat_N(SP − y) when fb_en, else 0                    Q1.(N-1)
 gain          g = round(GAIN·e, N−9)                                  exact, N+10 bits
@@ -389,7 +389,7 @@ feed-forward  w = sat_N(g + (ff_en ? FF : 0))                         Q1.(N-1)
 input cal.    z = round(D·w, N−3)                                     exact, N+4 bits
 offset        u' = sat_N(z + u0)                                      Q1.(N-1)
 drive         DAC = drive_en ? u' : 0                                 Q1.(N-1)
-============  ======================================================  ===============
+============  ======================================================  ================
 
 A complex product (a_r + i·a_i)(b_r + i·b_i) is formed exactly as
 a_r·b_r − a_i·b_i and a_r·b_i + a_i·b_r before its rounding. Saturation
@@ -413,9 +413,9 @@ DAC is ``L_CTRL`` = 18 + ``adc_delay``, measured as ``strobe_to_dac_cycles`` by
 ``unit_ctrl`` and every top-level run, at delays 0, 7 and 14 by
 ``top_adc_delay``):
 
-=======  ================================================================
+=======  =================================================================
 cycle    stage
-=======  ================================================================
+=======  =================================================================
 tick     table entry registered from the staging register (zero when
          nothing is popped)
 0        IF mux registers x_k (``adc_data_i`` or the emulator's IF sample)
@@ -430,7 +430,7 @@ tick     table entry registered from the staging register (zero when
 16       z = round(D·w)
 17       DAC-load cycle (``pre_update``): u' = sat(z + u0), role taken
 18       ``dac_update_o``
-=======  ================================================================
+=======  =================================================================
 
 Each use of the multiplier has its own operand register, so no operand select
 sits in front of a partial product.
@@ -511,8 +511,8 @@ zero, it stays at zero.
 
 Guard bits. For the TESLA cavity (f½ ≈ 217 Hz, T = 1 µs) ω½T = 1.3635·10⁻³.
 In decay each step subtracts ω½T·v, rounded to the state LSB. A state with the
-output's own LSB (2^-17) stops decaying when ω½T·|v| falls below half an LSB,
-at |v| ≈ 0.5/ω½T = 367 LSB (0.28 % of full scale), and its error against
+output's own LSB (2^-17) stops decaying when ω½T·\|v\| falls below half an LSB,
+at \|v\| ≈ 0.5/ω½T = 367 LSB (0.28 % of full scale), and its error against
 double precision then grows to hundreds of LSB. With STATE_W = 32 the state LSB
 is 2^-30, 2^13 times finer: the stall sits at 367 state LSB = 0.045 output LSB,
 below the output's resolution. The model self-check ``decay_stall`` in
@@ -521,12 +521,12 @@ below the output's resolution. The model self-check ``decay_stall`` in
 
 First-order decay against exp(−ω½kT). With u = 0 and no detuning the
 first-order form decays as (1 − ω½T)^k, which equals the continuous
-|v_0|·exp(−ω½kT) of the paper's Eq. (9) to first order only: the gap
-|v_0|·(exp(−ω½kT) − (1 − ω½T)^k) peaks near k = 1/ω½T at about
-|v_0|·ω½T/(2e): for TESLA (ω½T = 1.3635·10⁻³) 25 LSB of 18 bits for |v_0| at 0.77 of full scale, below
-1 LSB for |v_0| under about 1,000 LSB. With detuning, |E| = ((1 − ω½T)² +
+\|v_0\|·exp(−ω½kT) of the paper's Eq. (9) to first order only: the gap
+\|v_0\|·(exp(−ω½kT) − (1 − ω½T)^k) peaks near k = 1/ω½T at about
+\|v_0\|·ω½T/(2e): for TESLA (ω½T = 1.3635·10⁻³) 25 LSB of 18 bits for \|v_0\| at 0.77 of full scale, below
+1 LSB for \|v_0\| under about 1,000 LSB. With detuning, \|E\| = ((1 − ω½T)² +
 (Δω_kT)²)^½ > 1 − ω½T, and the gap grows further. This is a property of the
-first-order form, not an error: the emulator follows |E|^k within 1 LSB at
+first-order form, not an error: the emulator follows \|E\|^k within 1 LSB at
 every amplitude (``unit_emulator``, ``model_selfcheck``). A decay that
 follows exp(−ω½kT) uses the exact form; the host always programs the
 physical ω½T.
@@ -577,7 +577,7 @@ update, for the phase of the next tick, and holds it until then (``emu_if_o``).
 
 In the exact form the emulator follows the reference paper's Eq. (9)
 (section 3), the discrete solution of the continuous cavity:
-|v_k| = |v_(k-1)|·exp(−ω½T) and φ_k = φ_(k-1) + Δω_kT with u = 0. The pole
+\|v_k\| = \|v_(k-1)\|·exp(−ω½T) and φ_k = φ_(k-1) + Δω_kT with u = 0. The pole
 unit ``kudu_pole`` forms E_k = exp(−ω½T)·(cos Δω_kT + i·sin Δω_kT) from the
 same ω½T field and the detuning generator's Δω_kT, with shift-and-add
 (CORDIC) iterations only: no multiplier.
@@ -612,7 +612,7 @@ hyperbolic steps and K_c = Π sqrt(1 + 2^-2i) over i = 3 … 36, so the gains of
 both runs cancel in X0. The values are the formulas evaluated with 60 decimal
 digits; IEEE double precision rounds every one of them the same way, no
 value lying within 0.04 LSB of a rounding tie. The shifts start at 3
-because |a| and |d| are below 2^-3: the hyperbolic steps from 3 sum to 0.31
+because \|a\| and \|d\| are below 2^-3: the hyperbolic steps from 3 sum to 0.31
 and the circular ones to 0.25, so both converge over the whole E-format
 range; shift 4 and 13 repeat, as hyperbolic convergence requires.
 
@@ -620,19 +620,19 @@ Accuracy. The residual angle after the last step is below atan(2^-36) <
 2^-36. Each of the 70 steps drops less than 2^-38 in x and in y by the floor
 of its shift, and the final rounding adds at most 2^-35 per component, so
 
-  | |E_k| − exp(−ω½T) | ≤ 2^-36 + 70·2^-38·√2 + 2^-34.5 < 2^-31,
-  | arg E_k − Δω_kT |   < 2^-31   (rad),
+  abs(\|E_k\| − exp(−ω½T)) ≤ 2^-36 + 70·2^-38·√2 + 2^-34.5 < 2^-31,
+  abs(arg E_k − Δω_kT)    < 2^-31 rad,
 
 over the whole range a ∈ [0, 2^-3), d ∈ [−2^-3, 2^-3). Evaluated on 3,000
 random and all corner (a, d) pairs both errors stay below 2^-33 (the model's
 self-check ``pole_accuracy`` in ``model_selfcheck``). Over a MAX_SAMPLES decay
 the magnitude error of E adds up to at most 4096·2^-31 = 2^-19 relative, 0.25
 LSB of 18 bits at full scale, so the exact decay follows
-|v_0|·exp(−ω½kT) within 1 LSB with the state and output roundings
+\|v_0\|·exp(−ω½kT) within 1 LSB with the state and output roundings
 (``unit_emulator_decay_exp``). The per-sample phase step of the state
-follows Δω_kT within 2^-31 + 2^-30.5/|v_k| rad (the state rounding of 6.4 moves
+follows Δω_kT within 2^-31 + 2^-30.5/\|v_k\| rad (the state rounding of 6.4 moves
 v by at most 2^-30.5); seen on the 18-bit output the second term is
-2^-17.5·(1/|v_k| + 1/|v_(k-1)|).
+2^-17.5·(1/\|v_k\| + 1/\|v_(k-1)\|).
 
 Which (A, B) an update uses. For every update of a pulse sample (role
 ``active``, index k ≥ 0) of an exact-form pulse, (A, B) = pole(a, d_k), with
@@ -786,25 +786,25 @@ Cycle 0 is the tick of sample k; D = ``adc_delay``; L = L_CTRL = 18 + D.
 
 Sequencer timing (E is the cycle the synchronized trigger edge is seen):
 
-=============  ===============================  =============================================
-phase          entry                            exit
-=============  ===============================  =============================================
-idle           reset; one cycle after done      trigger with enable: fetch (fetch start at E+1,
-                                                read request at E+2); bad address: drain (skip)
-fetch          from idle                        accepted: wait-start (prefetch and capture
-                                                start next cycle); rejected: drain (skip);
-                                                interlock or late start: drain (abort)
-wait-start     accepted                         tick after the active-set load: the first
-                                                non-empty of fill, flattop, decay; abort: drain
-fill, flattop, at the tick of the kind's first  the last sample's DAC update: drain (normal);
-decay          sample                           abort cause: drain
-drain          as above                         read side, write side, capture and
-                                                ``kudu_monitor`` idle, and no fetch pending,
-                                                two cycles in a row: status
-status         from drain                       no write: next cycle; else the write's response
-done           irq set on entry; status_o       next cycle: idle
-               updated
-=============  ===============================  =============================================
+==============  ===============================  ===============================================
+phase           entry                            exit
+==============  ===============================  ===============================================
+idle            reset; one cycle after done      trigger with enable: fetch (fetch start at E+1,
+                                                 read request at E+2); bad address: drain (skip)
+fetch           from idle                        accepted: wait-start (prefetch and capture
+                                                 start next cycle); rejected: drain (skip);
+                                                 interlock or late start: drain (abort)
+wait-start      accepted                         tick after the active-set load: the first
+                                                 non-empty of fill, flattop, decay; abort: drain
+fill, flattop,  at the tick of the kind's first  the last sample's DAC update: drain (normal);
+decay           sample                           abort cause: drain
+drain           as above                         read side, write side, capture and
+                                                 ``kudu_monitor`` idle, and no fetch pending,
+                                                 two cycles in a row: status
+status          from drain                       no write: next cycle; else the write's response
+done            irq set on entry; status_o       next cycle: idle
+                updated
+==============  ===============================  ===============================================
 
 - An abort cause seen in cycle c clears the role at c+1 and raises
   ``force_zero`` at c+2; the DAC is zero at c+3. The cycle each cause is seen
@@ -852,24 +852,24 @@ done           irq set on entry; status_o       next cycle: idle
 8.2 Errors
 ----------
 
-=============================  =================  ======================  ============  ====================  ===================
-condition                      detected by        drive                   pulse         flags                 status written
-=============================  =================  ======================  ============  ====================  ===================
-descriptor address bad         sequencer          0                       skipped       skipped, addr_err     no (status_o only)
-RRESP error, descriptor        descriptor fetch   0                       skipped       skipped, desc_bus_err no
-tags unequal after 3 re-reads  descriptor fetch   0                       skipped       skipped, torn         no
-lengths sum 0 or > MAX_SAMPLES descriptor fetch   0                       skipped       skipped, len_err      yes, if status ok
-used address bad (8.4)         descriptor fetch   0                       skipped       skipped, align_err    yes, if status ok
-not primed at first tick       sequencer          0                       aborted       aborted, late_start   yes, if accepted
-FIFO empty at fill/flat tick   sequencer          0 from that sample      aborted       aborted, underrun     yes
-RRESP error, table read        AXI master         0 at once               aborted       aborted, rd_err       yes
-BRESP error, capture write     capture writer     0 at once               aborted       aborted, wr_err       yes
-capture FIFO full at push      capture writer     0 at once               aborted       aborted, cap_overflow yes
-interlock_i asserted           sequencer          0 ≤ 4 cycles after sync aborted       aborted, interlock    yes, if accepted
-trigger while not idle         sequencer          unchanged               unaffected    trig_ignored, count   yes
-drive beyond full scale        controller path    saturated               continues     saturated, count      yes
-BRESP error, status write      capture writer     0                       —             status_o.wr_err       —
-=============================  =================  ======================  ============  ====================  ===================
+==============================  =================  =======================  ============  =====================  ===================
+condition                       detected by        drive                    pulse         flags                  status written
+==============================  =================  =======================  ============  =====================  ===================
+descriptor address bad          sequencer          0                        skipped       skipped, addr_err      no (status_o only)
+RRESP error, descriptor         descriptor fetch   0                        skipped       skipped, desc_bus_err  no
+tags unequal after 3 re-reads   descriptor fetch   0                        skipped       skipped, torn          no
+lengths sum 0 or > MAX_SAMPLES  descriptor fetch   0                        skipped       skipped, len_err       yes, if status ok
+used address bad (8.4)          descriptor fetch   0                        skipped       skipped, align_err     yes, if status ok
+not primed at first tick        sequencer          0                        aborted       aborted, late_start    yes, if accepted
+FIFO empty at fill/flat tick    sequencer          0 from that sample       aborted       aborted, underrun      yes
+RRESP error, table read         AXI master         0 at once                aborted       aborted, rd_err        yes
+BRESP error, capture write      capture writer     0 at once                aborted       aborted, wr_err        yes
+capture FIFO full at push       capture writer     0 at once                aborted       aborted, cap_overflow  yes
+interlock_i asserted            sequencer          0 ≤ 4 cycles after sync  aborted       aborted, interlock     yes, if accepted
+trigger while not idle          sequencer          unchanged                unaffected    trig_ignored, count    yes
+drive beyond full scale         controller path    saturated                continues     saturated, count       yes
+BRESP error, status write       capture writer     0                        —             status_o.wr_err        —
+==============================  =================  =======================  ============  =====================  ===================
 
 When both len_err and align_err hold, both flags are set. A pulse whose status
 record is not written still updates ``status_o`` and still raises the
@@ -896,9 +896,9 @@ AXI memory side is reset with the block, as AXI requires.
 The sequencer updates a registered ``sample_role_t`` at each tick edge, for
 the sample starting at that tick; it holds until the next tick:
 
-============  ===========================================================
+============  ============================================================
 field         set when
-============  ===========================================================
+============  ============================================================
 active        the sample is fill, flattop or decay of a pulse, not aborted
 first         sample index 0 (with active)
 last          sample index n_all − 1 (with active)
@@ -910,7 +910,7 @@ drive_en      fill or flattop, not aborted
 capture       active and cap_en
 beam          active and index in [ub_start, ub_start + ub_len)
 index         sample index k
-============  ===========================================================
+============  ============================================================
 
 An abort clears every field but index at once.
 
@@ -1162,54 +1162,54 @@ Control
   that rewrites descriptors at random times, and checks every pulse sample for
   sample.
 
-============================  ==============================================================
-run                           what it shows
-============================  ==============================================================
-``model_selfcheck``           the model against hand-computed corners, decay, saturation,
-                              descriptor coding and validation, pulse phasing
-``model_dp``                  the model's emulator against double precision (25 pulses)
-``unit_round_sat``,           exact integer results over parameter sets and corners
+=============================  ================================================================
+run                            what it shows
+=============================  ================================================================
+``model_selfcheck``            the model against hand-computed corners, decay, saturation,
+                               descriptor coding and validation, pulse phasing
+``model_dp``                   the model's emulator against double precision (25 pulses)
+``unit_round_sat``,            exact integer results over parameter sets and corners
 ``unit_mul``, ``unit_cmul``
-``unit_sync``,                synchronizer delay; FIFO against a queue; tick period, pre-tick
-``unit_fifo``, ``unit_timer`` and IF phase
-``unit_detector``             the four IF phases against the model
-``unit_ctrl``                 the controller against the model: saturation corners, GAIN ±250,
-                              enables, role taken at the DAC load, force-zero; latency
-``unit_detuning``             the broken line against the model, saturation, held phases
-``unit_emulator``             bit for bit against the model, 32 pulses; update time; decay
-                              envelope |E|^k
-``unit_emulator_w24``         the same at STATE_W = 24
-``unit_emulator_dp``          the RTL emulator's output against double precision, both forms
-``unit_emulator_decay_exp``   exact form: a MAX_SAMPLES TESLA decay within 1 LSB of
-                              |v_0|·exp(−ω½kT) and phase steps within 6.7's bound, at
-                              detuning 0, ±300 Hz and both ends of the range
-``unit_emulator_decay_first`` first-order form: the decay follows |E|^k; its gap to
-                              exp(−ω½kT) is the property of 6.4
-``unit_pole``                 the pole unit against the model: corners, random (a, d),
-                              look-ahead and hold, both forms, reset in operation
-``unit_monitor``              monitor stream and pulse statistics against the model
-``unit_seq``                  phases, start delay, roles, every error-table row, irq, counts
-``unit_desc_fetch``           decoding, tag tears, re-fetch limit, validation corners, sets
-``unit_axi_master``           attributes, outstanding limits, steering, stability rules
-``unit_prefetch``             burst rules, credit, disabled streams, priming, stall ridden out
-``unit_prefetch_stall16``     the 16 µs read stall at the worst of at least 16 phases
-``unit_capture``              addresses, data-before-request, overflow, abort, status write
-``top_closed_loop``           feedback and FF on the emulator, several pulses
-``top_back_to_back``          pulses back to back with different descriptors, ADC source,
-                              external drive
-``top_lengths``               1 sample to 4,096 in total, zero-length phases; the full-length
-                              pulse at SAMPLE_DIV = 500
-``top_rewrites``              240 pulses, descriptor rewritten at random times
-``top_stall``                 read stalls; underrun on the last flattop sample
-``top_errors``                every row of the error table, interlock timing
-``top_saturation``            GAIN ±250 closed loop
-``top_reset``                 reset in the middle of a pulse, from random initial state
-``top_exact_pole``            exact-form pulses through fill, flattop and decay, closed
-                              loop and with external drive
-``top_adc_delay``             ADC capture delay 0, 7 and 14 with a pipelined ADC model
-                              fed by a cavity model in the loop; strobe to DAC
-``top_emu_sat``               the emulator driven into saturation: flags and counts
-============================  ==============================================================
+``unit_sync``,                 synchronizer delay; FIFO against a queue; tick period, pre-tick
+``unit_fifo``, ``unit_timer``  and IF phase
+``unit_detector``              the four IF phases against the model
+``unit_ctrl``                  the controller against the model: saturation corners, GAIN ±250,
+                               enables, role taken at the DAC load, force-zero; latency
+``unit_detuning``              the broken line against the model, saturation, held phases
+``unit_emulator``              bit for bit against the model, 32 pulses; update time; decay
+                               envelope \|E\|^k
+``unit_emulator_w24``          the same at STATE_W = 24
+``unit_emulator_dp``           the RTL emulator's output against double precision, both forms
+``unit_emulator_decay_exp``    exact form: a MAX_SAMPLES TESLA decay within 1 LSB of
+                               \|v_0\|·exp(−ω½kT) and phase steps within 6.7's bound, at
+                               detuning 0, ±300 Hz and both ends of the range
+``unit_emulator_decay_first``  first-order form: the decay follows \|E\|^k; its gap to
+                               exp(−ω½kT) is the property of 6.4
+``unit_pole``                  the pole unit against the model: corners, random (a, d),
+                               look-ahead and hold, both forms, reset in operation
+``unit_monitor``               monitor stream and pulse statistics against the model
+``unit_seq``                   phases, start delay, roles, every error-table row, irq, counts
+``unit_desc_fetch``            decoding, tag tears, re-fetch limit, validation corners, sets
+``unit_axi_master``            attributes, outstanding limits, steering, stability rules
+``unit_prefetch``              burst rules, credit, disabled streams, priming, stall ridden out
+``unit_prefetch_stall16``      the 16 µs read stall at the worst of at least 16 phases
+``unit_capture``               addresses, data-before-request, overflow, abort, status write
+``top_closed_loop``            feedback and FF on the emulator, several pulses
+``top_back_to_back``           pulses back to back with different descriptors, ADC source,
+                               external drive
+``top_lengths``                1 sample to 4,096 in total, zero-length phases; the full-length
+                               pulse at SAMPLE_DIV = 500
+``top_rewrites``               240 pulses, descriptor rewritten at random times
+``top_stall``                  read stalls; underrun on the last flattop sample
+``top_errors``                 every row of the error table, interlock timing
+``top_saturation``             GAIN ±250 closed loop
+``top_reset``                  reset in the middle of a pulse, from random initial state
+``top_exact_pole``             exact-form pulses through fill, flattop and decay, closed
+                               loop and with external drive
+``top_adc_delay``              ADC capture delay 0, 7 and 14 with a pipelined ADC model
+                               fed by a cavity model in the loop; strobe to DAC
+``top_emu_sat``                the emulator driven into saturation: flags and counts
+=============================  ================================================================
 
 Every top-level run checks the monitor port and the whole 32-byte status
 record against the model, and the abort index of every abort kind exactly,
