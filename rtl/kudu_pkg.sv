@@ -159,8 +159,11 @@ package kudu_pkg;
   localparam int unsigned PageBeatsW = $clog2(PageBytes / WordBytes) + 1;  // 1 to 512 beats
 
   // Beats from a word address to the end of its 4 KB page (1 to 512): no burst
-  // may run past it.
+  // may run past it. Callers pass whole byte addresses; only the word-in-page
+  // bits matter here.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [PageBeatsW-1:0] page_beats_left(input logic [31:0] addr);
+    /* verilator lint_on UNUSEDSIGNAL */
     localparam int unsigned PageOffW = $clog2(PageBytes);
     localparam int unsigned WordOffW = $clog2(WordBytes);
     logic [PageOffW-WordOffW-1:0] word_in_page;
