@@ -525,7 +525,12 @@ first-order form decays as (1 − ω½T)^k, which equals the continuous
 \|v_0\|·(exp(−ω½kT) − (1 − ω½T)^k) peaks near k = 1/ω½T at about
 \|v_0\|·ω½T/(2e): for TESLA (ω½T = 1.3635·10⁻³) 25 LSB of 18 bits for \|v_0\| at 0.77 of full scale, below
 1 LSB for \|v_0\| under about 1,000 LSB. With detuning, \|E\| = ((1 − ω½T)² +
-(Δω_kT)²)^½ > 1 − ω½T, and the gap grows further. This is a property of the
+(Δω_kT)²)^½ grows above 1 − ω½T and passes exp(−ω½T) once \|Δω_kT\|
+exceeds about ω½T, where the first-order decay turns slower than the
+exponential; the gap exceeds its zero-detuning size beyond about √2·ω½T
+(307 Hz for TESLA). Measured at 0.77
+of full scale: +25.8 LSB at 0 Hz, −23.7 LSB at +300 Hz, −169.6 LSB at 600 Hz
+(``model_selfcheck``). This is a property of the
 first-order form, not an error: the emulator follows \|E\|^k within 1 LSB at
 every amplitude (``unit_emulator``, ``model_selfcheck``). A decay that
 follows exp(−ω½kT) uses the exact form; the host always programs the
@@ -624,15 +629,16 @@ of its shift, and the final rounding adds at most 2^-35 per component, so
   abs(arg E_k − Δω_kT)    < 2^-31 rad,
 
 over the whole range a ∈ [0, 2^-3), d ∈ [−2^-3, 2^-3). Evaluated on 3,000
-random and all corner (a, d) pairs both errors stay below 2^-33 (the model's
+random and all corner (a, d) pairs both errors stay below 2^-32: the worst
+magnitude error is 2^-32.99 and the worst phase error 2^-33.47 (the model's
 self-check ``pole_accuracy`` in ``model_selfcheck``). Over a MAX_SAMPLES decay
 the magnitude error of E adds up to at most 4096·2^-31 = 2^-19 relative, 0.25
 LSB of 18 bits at full scale, so the exact decay follows
 \|v_0\|·exp(−ω½kT) within 1 LSB with the state and output roundings
 (``unit_emulator_decay_exp``). The per-sample phase step of the state
 follows Δω_kT within 2^-31 + 2^-30.5/\|v_k\| rad (the state rounding of 6.4 moves
-v by at most 2^-30.5); seen on the 18-bit output the second term is
-2^-17.5·(1/\|v_k\| + 1/\|v_(k-1)\|).
+v by at most 2^-30.5); seen on the 18-bit output the rounding of both outputs
+adds 2^-17.5·(1/\|v_k\| + 1/\|v_(k-1)\|) to that bound.
 
 Which (A, B) an update uses. For every update of a pulse sample (role
 ``active``, index k ≥ 0) of an exact-form pulse, (A, B) = pole(a, d_k), with
@@ -643,7 +649,8 @@ first-order pulse uses (a, d) at every update, as in 6.4. Since sample 0 starts
 from v = 0, its (A, B) first matters at the next update: the unit may deliver
 pole(a, d_0) as late as that.
 
-Schedule. r is formed after the active-set load; pole(a, d_k) must be ready by
+Schedule. ``w_half_t_i`` and ``exact_i`` show the new active set from the
+cycle after ``load_i``; r is formed from them after the active-set load; pole(a, d_k) must be ready by
 the update of sample k ≥ 1 and stay stable through it; the emulator's update
 still ends at most 64 cycles after the DAC update, and all of it works at
 SAMPLE_DIV = 128 for every ``adc_delay``. d_k is known only at sample k's
@@ -1167,7 +1174,8 @@ run                            what it shows
 =============================  ================================================================
 ``model_selfcheck``            the model against hand-computed corners, decay, saturation,
                                descriptor coding and validation, pulse phasing
-``model_dp``                   the model's emulator against double precision (25 pulses)
+``model_dp``                   the model's emulator against double precision (30 pulses,
+                               both pole forms)
 ``unit_round_sat``,            exact integer results over parameter sets and corners
 ``unit_mul``, ``unit_cmul``
 ``unit_sync``,                 synchronizer delay; FIFO against a queue; tick period, pre-tick

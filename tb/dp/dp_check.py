@@ -1,7 +1,10 @@
 #!/usr/bin/env python3
 """Double-precision run of Eq. (3) of "Superconducting cavity driving with FPGA
-controller", v_k = E_k v_(k-1) + F (u_k - ub_k), against an emulator trace;
-reports the worst error in LSB of 18 bits (target at most 4)."""
+controller", v_k = E_k v_(k-1) + F (u_k - ub_k), against an emulator trace, in
+both pole forms: first-order E_k = (1 - w_half T) + i dw_k T as Eq. (3) writes it,
+and exact E_k = exp(-w_half T + i dw_k T) of the paper's Eq. (9). Reports the
+worst error in LSB of 18 bits per form (target at most 4); a trace must hold
+pulses of both forms."""
 import sys
 
 import numpy as np
@@ -11,8 +14,9 @@ TARGET_LSB = 4.0
 LSB_18 = 2.0**-17
 E_SCALE = 2.0**-34
 SLOPE_SCALE = 2.0**-46
+FORMS = ("first-order", "exact")
 KEYS = ("data_w", "state_w", "w_half_t", "f_re", "f_im", "detune_start",
-        "fill_slope", "flat_slope", "fill_len", "flat_len", "decay_len")
+        "fill_slope", "flat_slope", "fill_len", "flat_len", "decay_len", "pole_exact")
 
 
 class TraceError(Exception):
@@ -57,10 +61,19 @@ def detuning(params, n_all):
     return params["detune_start"] * E_SCALE + np.cumsum(steps)
 
 
+def poles(w_half_t, detune, exact):
+    """E_k of the pulse's form from w_half T and dw_k T (scalars or arrays)."""
+    if exact:
+        return np.exp(-w_half_t + 1j * detune)
+    return (1.0 - w_half_t) + 1j * detune
+
+
 def run_pulse(name, params, samples):
     missing = [key for key in KEYS if key not in params]
     if missing:
         raise TraceError(f"pulse {name}: missing params {missing}")
+    if params["pole_exact"] not in (0, 1):
+        raise TraceError(f"pulse {name}: pole_exact must be 0 or 1")
     n_all = params["fill_len"] + params["flat_len"] + params["decay_len"]
     data = np.array(samples, dtype=np.int64).reshape(-1, 7)
     if n_all == 0 or len(data) != n_all:
@@ -68,6 +81,7 @@ def run_pulse(name, params, samples):
     if not np.array_equal(data[:, 0], np.arange(n_all)):
         raise TraceError(f"pulse {name}: sample indices not 0..{n_all - 1} in order")
 
+    exact = params["pole_exact"] == 1
     unit = 2.0**-(params["data_w"] - 1)
     drive = (data[:, 1] + 1j * data[:, 2]) * unit
     beam = (data[:, 3] + 1j * data[:, 4]) * unit
@@ -77,38 +91,42 @@ def run_pulse(name, params, samples):
     excitation = gain_f * (drive - beam)
 
     if params["fill_slope"] == 0 and params["flat_slope"] == 0:
+        # Constant detuning: one pole, v = lfilter([1], [1, -E], F (u - ub)).
         method = "lfilter"
-        pole = (1.0 - w_half_t) + 1j * params["detune_start"] * E_SCALE
+        pole = poles(w_half_t, params["detune_start"] * E_SCALE, exact)
         v_dp = lfilter(np.array([1.0 + 0j]), np.array([1.0 + 0j, -pole]), excitation)
     else:
+        # Broken line: a time-varying pole, so the recursion runs as a loop.
         method = "loop"
-        poles = (1.0 - w_half_t) + 1j * detuning(params, n_all)
+        pole_k = poles(w_half_t, detuning(params, n_all), exact)
         v_dp = np.empty(n_all, dtype=np.complex128)
         state = 0j
         for k in range(n_all):
-            state = poles[k] * state + excitation[k]
+            state = pole_k[k] * state + excitation[k]
             v_dp[k] = state
 
     diff = v_trace - v_dp
     worst = max(np.max(np.abs(diff.real)), np.max(np.abs(diff.imag))) / LSB_18
     peak = np.max(np.abs(v_dp)) / unit / 2.0**(params["data_w"] - 1)
-    return worst, method, n_all, peak
+    return worst, method, n_all, peak, FORMS[1] if exact else FORMS[0]
 
 
 def main(paths):
     if not paths:
         print("usage: dp_check.py TRACE [TRACE...]")
         return 2
-    worst_all = 0.0
-    count = 0
+    worst_form = {form: 0.0 for form in FORMS}
+    count_form = {form: 0 for form in FORMS}
+    lfilter_form = {form: 0 for form in FORMS}
     failed = []
     try:
         for path in paths:
             for name, params, samples in parse(path):
-                worst, method, n_all, peak = run_pulse(name, params, samples)
-                count += 1
-                worst_all = max(worst_all, worst)
-                print(f"pulse {name:10s} n={n_all:5d} {method:7s} peak={peak:.3f} FS "
+                worst, method, n_all, peak, form = run_pulse(name, params, samples)
+                count_form[form] += 1
+                lfilter_form[form] += method == "lfilter"
+                worst_form[form] = max(worst_form[form], worst)
+                print(f"pulse {name:16s} {form:11s} n={n_all:5d} {method:7s} peak={peak:.3f} FS "
                       f"worst_lsb={worst:.3f}")
                 if not worst <= TARGET_LSB:
                     failed.append(name)
@@ -116,15 +134,23 @@ def main(paths):
         print(f"dp_check: {err}")
         print("RESULT FAIL dp_check: trace could not be checked")
         return 1
-    if count == 0:
-        print("RESULT FAIL dp_check: no pulses in the trace")
+    count = sum(count_form.values())
+    for form in FORMS:
+        print(f"MEASURED dp_worst_lsb_{form.replace('-', '_')}={worst_form[form]:.3f} "
+              f"pulses={count_form[form]} lfilter={lfilter_form[form]} (target <= {TARGET_LSB:g})")
+    print(f"MEASURED dp_worst_lsb={max(worst_form.values()):.3f} pulses={count} (target <= {TARGET_LSB:g})")
+    missing = [form for form in FORMS if count_form[form] == 0 or lfilter_form[form] == 0
+               or lfilter_form[form] == count_form[form]]
+    if missing:
+        print(f"RESULT FAIL dp_check: the trace does not cover both forms with constant and "
+              f"broken-line detuning ({', '.join(missing)} missing)")
         return 1
-    print(f"MEASURED dp_worst_lsb={worst_all:.3f} pulses={count} (target <= {TARGET_LSB:g})")
     if failed:
         print(f"RESULT FAIL dp_check: {len(failed)} of {count} pulses above "
               f"{TARGET_LSB:g} LSB: {' '.join(failed)}")
         return 1
-    print(f"RESULT PASS dp_check: {count} pulses within {TARGET_LSB:g} LSB of double precision")
+    print(f"RESULT PASS dp_check: {count} pulses ({count_form[FORMS[0]]} first-order, "
+          f"{count_form[FORMS[1]]} exact) within {TARGET_LSB:g} LSB of double precision")
     return 0
 
 

@@ -1,9 +1,11 @@
-// Runs the bit-true emulator and detuning generator over the TESLA parameter set and
-// random parameter sets from fixed seeds, and writes the sample trace that the
+// Runs the bit-true emulator and detuning generator over the TESLA parameter set,
+// random parameter sets from fixed seeds and the ends of the detuning range, in both
+// pole forms (first-order and exact), and writes the sample trace that the
 // double-precision check of Eq. (3) (*Superconducting cavity driving with FPGA
 // controller*) reads.
 #include <algorithm>
 #include <cmath>
+#include <complex>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -24,12 +26,15 @@ constexpr int kMaxSamples = 4096;
 constexpr int kDefaultRandomSets = 24;
 constexpr uint64_t kBaseSeed = 0x6b75647545ULL;
 constexpr double kFullScale = 131072.0;  // 2^(DATA_W-1)
+constexpr int64_t kEMax = 2147483647;     // ends of the E-format detuning range
+constexpr int64_t kEMin = -2147483648LL;
+constexpr int64_t kSlopeMax = 2147483647;  // ends of the slope range
+constexpr int64_t kSlopeMin = -2147483648LL;
 
 struct Pulse {
   std::string name;
   kudu::Descriptor desc;
   std::vector<kudu::Cplx> drive;  // fill and flattop samples; decay is zero by the spec
-  std::vector<kudu::Cplx> beam;   // every sample; zero outside the window
 };
 
 // Uniform double in [lo, hi) from the raw generator (portable across libraries).
@@ -55,14 +60,21 @@ int64_t clamp_i32(double value) {
   return static_cast<int64_t>(std::llround(value));
 }
 
+// E of the descriptor's pole form in double precision, for planning drives only.
+std::complex<double> plan_pole(const kudu::Descriptor& desc, double w_half_t, double dw) {
+  if (desc.pole_exact) return std::exp(std::complex<double>(-w_half_t, dw));
+  return std::complex<double>(1.0 - w_half_t, dw);
+}
+
 // The TESLA cavity of *Superconducting cavity driving with FPGA controller*
-// (section 4): f_half = 217 Hz at T = 1 us, a fill
-// with constant drive, a flattop that holds the field against the broken-line
-// detuning, beam in the flattop and a free decay.
-Pulse tesla_pulse() {
+// (section 4): f_half = 217 Hz at T = 1 us, a fill with constant drive, a flattop
+// that holds the field against the broken-line detuning, beam in the flattop and a
+// free decay. The flattop drive is the steady state of the pulse's own pole form.
+Pulse tesla_pulse(bool exact) {
   Pulse pulse;
-  pulse.name = "tesla";
+  pulse.name = exact ? "tesla_exact" : "tesla";
   kudu::Descriptor& desc = pulse.desc;
+  desc.pole_exact = exact;
   desc.fill_len = 500;
   desc.flat_len = 800;
   desc.decay_len = 1200;
@@ -84,44 +96,37 @@ Pulse tesla_pulse() {
   desc.ub_start = 700;
   desc.ub_len = 400;
 
-  // Fill: constant forward drive. Flattop: the steady-state drive of Eq. (3),
-  // u = V·(w_half - i·dw)·T / F, for the field level the fill reached.
+  // Fill: constant forward drive. Flattop: the steady-state drive u = (1 - E)·V / F
+  // for the field level the fill reached.
   const double fill_drive = 0.6 * kFullScale;
-  const double fr = static_cast<double>(desc.f.re) / kEScale;
-  const double fi = static_cast<double>(desc.f.im) / kEScale;
-  double v_re = 0.0;
-  double v_im = 0.0;
+  const std::complex<double> gain_f(static_cast<double>(desc.f.re) / kEScale,
+                                    static_cast<double>(desc.f.im) / kEScale);
+  std::complex<double> field(0.0, 0.0);
   double dw = static_cast<double>(desc.detune_start) / kEScale;
   for (uint32_t k = 0; k < desc.n_tab(); ++k) {
     if (k > 0) dw += static_cast<double>(k < desc.fill_len ? desc.fill_slope : desc.flat_slope) / kSlopeScale;
-    double u_re = fill_drive;
-    double u_im = 0.0;
+    const std::complex<double> pole = plan_pole(desc, w_half_t, dw);
+    std::complex<double> drive(fill_drive, 0.0);
     if (k >= desc.fill_len) {
-      // (v_re + i v_im)(w_half_t - i dw) / F
-      const double num_re = v_re * w_half_t + v_im * dw;
-      const double num_im = v_im * w_half_t - v_re * dw;
-      const double den = fr * fr + fi * fi;
-      u_re = (num_re * fr + num_im * fi) / den;
-      u_im = (num_im * fr - num_re * fi) / den;
+      drive = (1.0 - pole) * field / gain_f;
     } else {
-      const double nr = (1.0 - w_half_t) * v_re - dw * v_im + fr * u_re - fi * u_im;
-      const double ni = (1.0 - w_half_t) * v_im + dw * v_re + fr * u_im + fi * u_re;
-      v_re = nr;
-      v_im = ni;
+      field = pole * field + gain_f * drive;
     }
-    pulse.drive.push_back(kudu::Cplx{clamp_data(u_re), clamp_data(u_im)});
+    pulse.drive.push_back(kudu::Cplx{clamp_data(drive.real()), clamp_data(drive.imag())});
   }
   return pulse;
 }
 
 // A random parameter set that keeps |v| below full scale: |dw| <= sqrt(w_half_T)/2
-// keeps |E| below one, and |F| is sized so that the resonant steady state
-// |F|·|u - ub|/w_half_T stays below 0.8 of full scale for the largest |u - ub|.
+// keeps the first-order |E| below one, and |F| is sized so that the resonant steady
+// state |F|·|u - ub|/w_half_T stays below 0.8 of full scale for the largest |u - ub|.
+// Odd-numbered sets run the exact form, even ones the first-order form.
 Pulse random_pulse(int index) {
   std::mt19937_64 rng(kBaseSeed + static_cast<uint64_t>(index) * 7919U);
   Pulse pulse;
-  pulse.name = "random" + std::to_string(index);
   kudu::Descriptor& desc = pulse.desc;
+  desc.pole_exact = (index & 1) == 1;
+  pulse.name = "random" + std::to_string(index) + (desc.pole_exact ? "x" : "");
 
   const double w_half_t_target = std::exp2(uniform(rng, -12.0, -6.0));
   desc.w_half_t = std::llround(w_half_t_target * kEScale);
@@ -187,6 +192,40 @@ Pulse random_pulse(int index) {
   return pulse;
 }
 
+// Exact-form pulses at the ends of the detuning range (|dw T| up to 2^-3 rad per
+// sample, where the first-order |E| would exceed one): constant detuning at each
+// end, and broken lines that leave each end at the largest slopes. |F| is small
+// enough that the field's transient stays below full scale.
+Pulse range_end_pulse(int which) {
+  Pulse pulse;
+  kudu::Descriptor& desc = pulse.desc;
+  desc.pole_exact = true;
+  desc.w_half_t = 23423913;
+  const bool ramp = which >= 2;
+  const bool low_end = (which & 1) == 0;
+  const double f_mag = ramp ? 0.035 : 0.05;
+  desc.f.re = std::llround(f_mag * std::cos(0.3) * kEScale);
+  desc.f.im = std::llround(f_mag * std::sin(0.3) * kEScale);
+  desc.detune_start = low_end ? kEMin : kEMax;
+  desc.fill_len = ramp ? 1500 : 700;
+  desc.flat_len = ramp ? 1000 : 900;
+  desc.decay_len = ramp ? 1596 : 1200;
+  if (ramp) {
+    // Away from the end in fill, back towards it in flattop; the accumulator never clips.
+    desc.fill_slope = low_end ? kSlopeMax : kSlopeMin;
+    desc.flat_slope = low_end ? kSlopeMin : kSlopeMax;
+  }
+  pulse.name = std::string("exact_") + (ramp ? "ramp_" : "") + (low_end ? "dmin" : "dmax");
+  desc.ub = kudu::Cplx{6000, -4000};
+  desc.ub_start = 300;
+  desc.ub_len = 900;
+  for (uint32_t k = 0; k < desc.n_tab(); ++k) {
+    const bool fill = k < desc.fill_len;
+    pulse.drive.push_back(fill ? kudu::Cplx{91750, 0} : kudu::Cplx{45875, -20000});
+  }
+  return pulse;
+}
+
 bool write_pulse(FILE* out, Pulse& pulse) {
   const kudu::Config cfg{kDataW, kStateW};
   kudu::Emulator emulator(cfg);
@@ -196,6 +235,7 @@ bool write_pulse(FILE* out, Pulse& pulse) {
   const kudu::Descriptor& desc = pulse.desc;
   std::fprintf(out, "pulse %s\n", pulse.name.c_str());
   std::fprintf(out, "param data_w %d\nparam state_w %d\n", kDataW, kStateW);
+  std::fprintf(out, "param pole_exact %d\n", desc.pole_exact ? 1 : 0);
   std::fprintf(out, "param w_half_t %lld\n", static_cast<long long>(desc.w_half_t));
   std::fprintf(out, "param f_re %lld\nparam f_im %lld\n", static_cast<long long>(desc.f.re),
                static_cast<long long>(desc.f.im));
@@ -206,6 +246,7 @@ bool write_pulse(FILE* out, Pulse& pulse) {
                desc.flat_len, desc.decay_len);
   const int64_t full_scale = 1 << (kDataW - 1);
   int64_t peak = 0;
+  bool clipped = false;
   for (uint32_t k = 0; k < desc.n_all(); ++k) {
     const bool fill = k < desc.fill_len;
     const bool flat = !fill && k < desc.n_tab();
@@ -217,7 +258,11 @@ bool write_pulse(FILE* out, Pulse& pulse) {
     const kudu::Cplx drive = (fill || flat) ? pulse.drive[k] : kudu::Cplx{};
     const bool in_beam = k >= desc.ub_start && k < desc.ub_start + desc.ub_len;
     const kudu::Cplx beam = in_beam ? desc.ub : kudu::Cplx{};
-    emulator.update(desc, detuning.dw(), drive, beam, k == 0);
+    // Every sample of the pulse runs, so the exact form takes pole(a, dw_k) each time.
+    const kudu::PoleCoef coef = desc.pole_exact ? kudu::pole(desc.w_half_t, detuning.dw())
+                                                : kudu::PoleCoef{desc.w_half_t, detuning.dw()};
+    emulator.update_ab(coef, desc.f, drive, beam, k == 0, static_cast<int>(k & 3));
+    clipped = clipped || emulator.state_sat() || emulator.out_sat();
     const kudu::Cplx v_out = emulator.out();
     peak = std::max(peak, std::max(v_out.re < 0 ? -v_out.re : v_out.re, v_out.im < 0 ? -v_out.im : v_out.im));
     std::fprintf(out, "s %u %lld %lld %lld %lld %lld %lld\n", k, static_cast<long long>(drive.re),
@@ -225,14 +270,15 @@ bool write_pulse(FILE* out, Pulse& pulse) {
                  static_cast<long long>(beam.im), static_cast<long long>(v_out.re),
                  static_cast<long long>(v_out.im));
   }
-  // The random sets are sized to stay clear of full scale; a clipped trace would
-  // test saturation, not Eq. (3).
-  if (peak >= full_scale - 1) {
+  // The sets are sized to stay clear of full scale; a clipped trace would test
+  // saturation, not Eq. (3).
+  if (peak >= full_scale - 1 || clipped) {
     std::fprintf(stderr, "emu_trace: pulse %s reaches full scale (%lld)\n", pulse.name.c_str(),
                  static_cast<long long>(peak));
     return false;
   }
-  std::printf("emu_trace: pulse %-9s n=%-5u peak=%.3f FS slopes=%s\n", pulse.name.c_str(), desc.n_all(),
+  std::printf("emu_trace: pulse %-16s %-11s n=%-5u peak=%.3f FS slopes=%s\n", pulse.name.c_str(),
+              desc.pole_exact ? "exact" : "first-order", desc.n_all(),
               static_cast<double>(peak) / static_cast<double>(full_scale),
               (desc.fill_slope == 0 && desc.flat_slope == 0) ? "zero" : "broken-line");
   return true;
@@ -254,16 +300,20 @@ int main(int argc, char** argv) {
   std::fprintf(out, "# kudu-llrf emulator trace from the bit-true model\n");
   std::fprintf(out, "# s k u_re u_im ub_re ub_im v_re v_im, DATA_W units\n");
   bool ok = true;
-  Pulse tesla = tesla_pulse();
-  ok &= write_pulse(out, tesla);
+  std::vector<Pulse> pulses;
+  pulses.push_back(tesla_pulse(false));
+  pulses.push_back(tesla_pulse(true));
+  for (int which = 0; which < 4; ++which) pulses.push_back(range_end_pulse(which));
+  for (int i = 0; i < random_sets; ++i) pulses.push_back(random_pulse(i));
+  int exact = 0;
   int constant_sets = 0;
-  for (int i = 0; i < random_sets; ++i) {
-    Pulse pulse = random_pulse(i);
+  for (Pulse& pulse : pulses) {
+    exact += pulse.desc.pole_exact ? 1 : 0;
     if (pulse.desc.fill_slope == 0 && pulse.desc.flat_slope == 0) ++constant_sets;
     ok &= write_pulse(out, pulse);
   }
   std::fclose(out);
-  std::printf("emu_trace: %d pulses (%d with constant detuning) -> %s\n", random_sets + 1,
+  std::printf("emu_trace: %zu pulses (%d exact, %d with constant detuning) -> %s\n", pulses.size(), exact,
               constant_sets, argv[1]);
   return ok ? 0 : 1;
 }

@@ -37,6 +37,7 @@ int64_t sign_extend(uint64_t raw, int width);
 struct Descriptor {
   uint32_t tag = 0;
   bool fb_en = false, ff_en = false, cap_en = false, det_emu = false, emu_ext = false;
+  bool pole_exact = false;    // word 0 bit 37: emulator pole 0 first-order, 1 exact
   uint32_t fill_len = 0, flat_len = 0, decay_len = 0;
   uint32_t sp_base = 0, gain_base = 0, ff_base = 0, ucap_base = 0, vcap_base = 0, status_base = 0;
   Cplx c, d, u0;              // data-width fields, sign-extended
@@ -60,12 +61,48 @@ struct FetchResult {
   bool bus_err = false, torn = false, len_err = false, align_err = false, status_ok = false;
   bool ok() const { return !bus_err && !torn && !len_err && !align_err; }
 };
-// Validation of section 8.4 (no bus error or tear here).
+// Validation of section 8.4 (no bus error or tear here). The status record is
+// 32 bytes at a 32-byte aligned base.
 FetchResult validate_descriptor(const Descriptor& desc, int max_samples, int axi_aw);
 
 // Table and capture word packing (sections 5.2, 5.3).
 uint64_t pack_cplx(const Cplx& value);            // components sign-extended to 32-bit lanes
 Cplx unpack_cplx(uint64_t word, int width);   // low width bits of each lane
+
+// ---------------------------------------------------------------------------
+// Exact pole (section 6.7): shift-and-add iterations in Q2.38
+// ---------------------------------------------------------------------------
+// (A, B) of 6.4 in E format: E_k - 1 = -A + iB.
+struct PoleCoef {
+  int64_t a = 0;
+  int64_t b = 0;
+  bool operator==(const PoleCoef& other) const { return a == other.a && b == other.b; }
+  bool operator!=(const PoleCoef& other) const { return !(*this == other); }
+};
+
+// The constants of 6.7, evaluated in double precision from their formulas.
+struct PoleTables {
+  static constexpr int kHypSteps = 36;
+  static constexpr int kCircSteps = 34;
+  static constexpr int kCircFirstShift = 3;
+  static constexpr int kWidth = 40;  // PoleW
+  static constexpr int kFrac = 38;   // PoleFrac
+  int hyp_shift[kHypSteps];          // 3, 4, 4, 5, ..., 13, 13, 14, ..., 36
+  int64_t atanh[kHypSteps];          // round(atanh(2^-i) * 2^38), i = hyp_shift[s]
+  int64_t atan[kCircSteps];          // round(atan(2^-(3+s)) * 2^38)
+  int64_t x0;                        // round(2^38 / (K_h * K_c))
+};
+const PoleTables& pole_tables();
+
+// r of 6.7 step 1, Q2.38: exp(-w_half_t) / K_c from the hyperbolic iterations.
+int64_t pole_radius(int64_t w_half_t);
+// Steps 2 and 3 from a radius r of step 1 and a detuning d (E format).
+PoleCoef pole_rotate(int64_t radius, int64_t dw);
+// 6.7 steps 1-3: pole_rotate(pole_radius(w_half_t), dw).
+PoleCoef pole(int64_t w_half_t, int64_t dw);
+// Largest |x|, |y| or |z| seen inside the iterations since the last call (for the
+// self-check that every add is exact in 40 bits); resets to zero.
+int64_t pole_take_peak();
 
 // ---------------------------------------------------------------------------
 // Units
@@ -114,15 +151,40 @@ class Emulator {  // section 6.4
   explicit Emulator(const Config& cfg);
   void reset();
   // One update; clear_first starts from zero state (a pulse's first sample).
+  // The first-order form: update_ab({active.w_half_t, dw}, active.f, ...).
   void update(const Descriptor& active, int64_t dw, const Cplx& drive, const Cplx& beam,
               bool clear_first);
+  // One update with the coefficients (A, B) of 6.4. if_phase is the IF phase taken
+  // with the update (the RTL's if_phase_i); the IF sample it makes is for phase
+  // if_phase + 1, and its negation clip counts in out_sat(). With if_phase < 0 only
+  // the output rounding's clip counts.
+  void update_ab(const PoleCoef& ab, const Cplx& f, const Cplx& drive, const Cplx& beam,
+                 bool clear_first, int if_phase = -1);
   Cplx state() const { return state_; }
   Cplx out() const;                       // rounded to DATA_W
   int64_t if_sample(int phase) const { return upconvert(out(), phase, cfg_.data_w); }
+  bool state_sat() const { return state_sat_; }  // either sat_S of the last update clipped
+  bool out_sat() const { return out_sat_; }      // v_out or the IF negation clipped
  private:
   Config cfg_;
   Cplx state_;
+  bool state_sat_ = false;
+  bool out_sat_ = false;
 };
+
+// ---------------------------------------------------------------------------
+// Timing of sections 6.3 and 8.1
+// ---------------------------------------------------------------------------
+// Strobe to DAC update: 18 + min(adc_delay, 14) cycles.
+int ctrl_latency(int adc_delay);
+enum class AbortCause { RdErr, WrErr, CapOverflow, Interlock };
+// Cycle the sequencer sees the cause in: RRESP/BRESP handshake + 2, the
+// dac_update_o cycle of the overflowing push + 1, interlock_i first high + 2.
+int64_t abort_seen_cycle(AbortCause cause, int64_t event_cycle);
+// Smallest k >= 0 with seen_cycle < first_tick_cycle + k*sample_div + ctrl_latency(adc_delay) - 1
+// (sample k's decision cycle), capped at n_all.
+int abort_index_for_cycle(int64_t seen_cycle, int64_t first_tick_cycle, int sample_div,
+                          int adc_delay, int n_all);
 
 // ---------------------------------------------------------------------------
 // Whole per-sample path, tick by tick, with pulse phasing (sections 7 and 8)
@@ -149,8 +211,17 @@ struct TickOut {
   Cplx cap_u, cap_v;
   Cplx emu_drive, emu_beam;
   int64_t dw = 0;
+  PoleCoef ab;            // (A, B) of this sample's emulator update
+  bool emu_state_sat = false, emu_out_sat = false;  // of this sample's update
   Cplx emu_v;             // emulator output after this sample's update (emu_v_*_o)
   int64_t emu_if_next = 0;  // emu_if_o for the next tick
+  // Monitor port for this sample (6.9): mon_valid for a pulse sample only; the
+  // other fields hold their last values between valids (zero after reset).
+  bool mon_valid = false;
+  Cplx mon_u, mon_v;
+  int mon_index = 0;
+  int mon_phase = 0;      // 1 fill, 2 flattop, 3 decay
+  bool mon_first = false, mon_last = false;
 };
 
 class Model {
@@ -160,15 +231,29 @@ class Model {
 
   // Arm a pulse whose first sample is the n-th tick from now (n >= 1: the next tick is 1).
   // The descriptor becomes active just before that tick; tables hold n_tab entries.
+  // Clears the pulse's counts and statistics as clear_stats() does.
   void arm_pulse(const Descriptor& desc, const std::vector<TableEntry>& tables, int ticks_until_first);
   // Suppress every sample of the armed or running pulse from this sample index on.
-  void abort_from(int sample);
+  // abort_from(0) before the first sample is a cut before the active-set load (late
+  // start, an abort seen before the pre-tick); with after_load the set loads at the
+  // first sample and sample 0 is suppressed (a cause seen between the load and
+  // sample 0's decision cycle).
+  void abort_from(int sample, bool after_load = false);
   bool pulse_running() const;   // armed or still inside fill, flattop or decay
 
   TickOut tick(const TickIn& in);   // one sample
 
   const Descriptor& active() const { return active_; }
   int sat_count() const { return sat_count_; }  // of the current or last pulse
+
+  // Pulse statistics of 6.8 (and sat_count) cleared, as at an accepted trigger.
+  void clear_stats();
+  uint32_t peak_drive_sq() const { return peak_drive_sq_; }
+  uint32_t peak_field_sq() const { return peak_field_sq_; }
+  int emu_sat_count() const { return emu_sat_count_; }
+  bool emu_state_sat() const { return emu_state_sat_; }
+  bool emu_out_sat() const { return emu_out_sat_; }
+  PoleCoef coef() const { return ab_; }   // (A, B) of the last update
 
  private:
   Config cfg_;
@@ -179,12 +264,21 @@ class Model {
   int ticks_to_first_ = 0;
   int index_ = -1;
   int abort_index_ = -1;
+  bool abort_after_load_ = false;
   int phase_ = 0;
   int sat_count_ = 0;
   int64_t emu_if_ = 0;   // IF sample waiting for the next tick
+  PoleCoef ab_;          // held (A, B)
+  uint32_t peak_drive_sq_ = 0, peak_field_sq_ = 0;
+  int emu_sat_count_ = 0;
+  bool emu_state_sat_ = false, emu_out_sat_ = false;
+  TickOut mon_;          // monitor fields as last shown
   Detector detector_;
   Detuning detuning_;
   Emulator emulator_;
 };
+
+// min(2^32 - 1, floor((re^2 + im^2) / 2^3)) of 6.8.
+uint32_t peak_square(const Cplx& value);
 
 }  // namespace kudu

@@ -1,6 +1,9 @@
 // Self-checks of the bit-true model against the specification: TESLA decay,
 // guard-bit stall, controller saturation, saturation corners, detector inverse,
-// descriptor coding and validation, and the pulse phasing of Model::tick.
+// descriptor coding and validation, the pulse phasing of Model::tick, the exact
+// pole's accuracy and decay, the first-order gap, emulator saturation flags,
+// abort timing, and the pole form, statistics and monitor of Model::tick.
+#include <algorithm>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -478,7 +481,8 @@ void test_detector_inverse() {
 // ---------------------------------------------------------------------------
 bool same(const kudu::Descriptor& lhs, const kudu::Descriptor& rhs) {
   return lhs.tag == rhs.tag && lhs.fb_en == rhs.fb_en && lhs.ff_en == rhs.ff_en && lhs.cap_en == rhs.cap_en &&
-         lhs.det_emu == rhs.det_emu && lhs.emu_ext == rhs.emu_ext && lhs.fill_len == rhs.fill_len &&
+         lhs.det_emu == rhs.det_emu && lhs.emu_ext == rhs.emu_ext && lhs.pole_exact == rhs.pole_exact &&
+         lhs.fill_len == rhs.fill_len &&
          lhs.flat_len == rhs.flat_len && lhs.decay_len == rhs.decay_len && lhs.sp_base == rhs.sp_base &&
          lhs.gain_base == rhs.gain_base && lhs.ff_base == rhs.ff_base && lhs.ucap_base == rhs.ucap_base &&
          lhs.vcap_base == rhs.vcap_base && lhs.status_base == rhs.status_base && lhs.c == rhs.c &&
@@ -498,6 +502,7 @@ kudu::Descriptor random_desc(std::mt19937_64& rng) {
   desc.cap_en = rng() & 1;
   desc.det_emu = rng() & 1;
   desc.emu_ext = rng() & 1;
+  desc.pole_exact = rng() & 1;
   desc.fill_len = rng() & 0xFFFF;
   desc.flat_len = rng() & 0xFFFF;
   desc.decay_len = rng() & 0xFFFF;
@@ -533,11 +538,12 @@ void test_descriptor() {
     if (!same(kudu::decode_descriptor(words, cfg), desc)) ++round_trip_bad;
     // Layout of section 5.1, spot checks on the raw words.
     if ((words[0] & 0xFFFFFFFFULL) != desc.tag || words[15] != desc.tag) ++layout_bad;
-    if (((words[0] >> 32) & 0x1F) != (static_cast<uint64_t>(desc.fb_en) | (desc.ff_en << 1) |
-                                      (desc.cap_en << 2) | (desc.det_emu << 3) | (desc.emu_ext << 4))) {
+    if (((words[0] >> 32) & 0x3F) != (static_cast<uint64_t>(desc.fb_en) | (desc.ff_en << 1) |
+                                      (desc.cap_en << 2) | (desc.det_emu << 3) | (desc.emu_ext << 4) |
+                                      (desc.pole_exact << 5))) {
       ++layout_bad;
     }
-    if ((words[0] >> 37) != 0 || words[13] != 0 || words[14] != 0) ++layout_bad;
+    if ((words[0] >> 38) != 0 || words[13] != 0 || words[14] != 0) ++layout_bad;
     if ((words[1] & 0xFFFF) != desc.fill_len || ((words[1] >> 16) & 0xFFFF) != desc.flat_len ||
         ((words[1] >> 32) & 0xFFFF) != desc.decay_len || (words[1] >> 48) != 0) {
       ++layout_bad;
@@ -556,7 +562,7 @@ void test_descriptor() {
     // Upper lane bits of data-width fields and reserved bits are ignored on read.
     words[5] ^= 0xABC00000ABC00000ULL;
     words[11] ^= 0x55500000AAA00000ULL;
-    words[0] |= 0xFFFFFFE000000000ULL;
+    words[0] = (words[0] & 0x0000003FFFFFFFFFULL) | 0xFFFFFFC000000000ULL;
     words[13] = ~0ULL;
     words[12] |= 0xFFFFFFFF00000000ULL;
     if (!same(kudu::decode_descriptor(words, cfg), desc)) ++round_trip_bad;
@@ -645,14 +651,20 @@ void test_descriptor() {
   expect(trial, 32, false, false, true, "ucap ends at 2^32");
   trial.ucap_base = 0xFFFFFFFFu - 8 * trial.n_tab() + 1;
   expect(trial, 32, false, true, true, "ucap sized by n_tab runs beyond 2^32");
-  // Status base: 16-byte alignment and the record inside the address space.
+  // Status base: 32-byte alignment and the 32-byte record inside the address space.
   trial = good;
   trial.status_base = 0xC008;
   expect(trial, 32, false, true, false, "status 8-aligned only");
-  trial.status_base = 0xFFFFFFF0u;
+  trial.status_base = 0xC010;
+  expect(trial, 32, false, true, false, "status 16-aligned only");
+  trial.status_base = 0xFFFFFFE0u;
   expect(trial, 32, false, false, true, "status record ends at 2^32");
-  trial.status_base = 0xFFF0;
+  trial.status_base = 0xFFFFFFF0u;
+  expect(trial, 32, false, true, false, "16-aligned status record at the top of 2^32");
+  trial.status_base = 0xFFE0;
   expect(trial, 16, false, false, true, "status record ends at 2^16");
+  trial.status_base = 0xFFF0;
+  expect(trial, 16, false, true, false, "status record beyond 2^16 by 16 bytes");
   trial.status_base = 0x10000;
   expect(trial, 16, false, true, false, "status beyond 2^16");
   // Both errors together.
@@ -1011,6 +1023,563 @@ void test_model_tick() {
         "reset mid-pulse: idle, phase 0, emulator and active set cleared");
 }
 
+// ---------------------------------------------------------------------------
+// (8) Exact pole of 6.7: constants, 40-bit range, accuracy on corners and random pairs
+// ---------------------------------------------------------------------------
+constexpr int64_t kEMax = 2147483647;      // 2^31 - 1
+constexpr int64_t kEMin = -2147483648LL;   // -2^31
+constexpr int64_t kDetune300Hz = 32383290;  // 2π·300 Hz·1 µs in E format
+constexpr int kMaxSamples = 4096;           // MAX_SAMPLES
+
+struct PoleWorst {
+  long double mag = 0, phase = 0;
+  int64_t mag_a = 0, mag_d = 0, phase_a = 0, phase_d = 0;
+  long pairs = 0;
+};
+
+// |E| against exp(-a) and arg E against d, both in long double from the exact integers.
+void pole_error(int64_t a, int64_t d, PoleWorst& worst) {
+  const kudu::PoleCoef coef = kudu::pole(a, d);
+  const long double lsb = ldexpl(1.0L, -34);
+  const long double re = 1.0L - static_cast<long double>(coef.a) * lsb;
+  const long double im = static_cast<long double>(coef.b) * lsb;
+  const long double mag_err = fabsl(hypotl(re, im) - expl(-static_cast<long double>(a) * lsb));
+  const long double phase_err = fabsl(atan2l(im, re) - static_cast<long double>(d) * lsb);
+  if (mag_err > worst.mag) {
+    worst.mag = mag_err;
+    worst.mag_a = a;
+    worst.mag_d = d;
+  }
+  if (phase_err > worst.phase) {
+    worst.phase = phase_err;
+    worst.phase_a = a;
+    worst.phase_d = d;
+  }
+  ++worst.pairs;
+}
+
+void test_pole_accuracy() {
+  const kudu::PoleTables& tables = kudu::pole_tables();
+  // Shift sequence 3, 4, 4, 5, ..., 13, 13, 14, ..., 36.
+  std::vector<int> want_shifts;
+  for (int shift = 3; shift <= 36; ++shift) {
+    want_shifts.push_back(shift);
+    if (shift == 4 || shift == 13) want_shifts.push_back(shift);
+  }
+  bool shifts_ok = want_shifts.size() == 36;
+  for (int s = 0; s < 36 && shifts_ok; ++s) shifts_ok = tables.hyp_shift[s] == want_shifts[s];
+  check(shifts_ok, "pole: hyperbolic shift sequence 3, 4, 4, 5 ... 13, 13, 14 ... 36");
+  // The constants against long-double evaluations of their formulas (the model's own
+  // tables come from double precision): each within 0.5 LSB of 2^-38.
+  const long double scale = ldexpl(1.0L, 38);
+  long double worst_const = 0;
+  long double gain_hyp = 1, gain_circ = 1;
+  for (int s = 0; s < 36; ++s) {
+    const long double exact = atanhl(ldexpl(1.0L, -tables.hyp_shift[s])) * scale;
+    worst_const = std::fmax(worst_const, fabsl(exact - static_cast<long double>(tables.atanh[s])));
+    gain_hyp *= sqrtl(1.0L - ldexpl(1.0L, -2 * tables.hyp_shift[s]));
+  }
+  for (int s = 0; s < 34; ++s) {
+    const long double exact = atanl(ldexpl(1.0L, -(3 + s))) * scale;
+    worst_const = std::fmax(worst_const, fabsl(exact - static_cast<long double>(tables.atan[s])));
+    gain_circ *= sqrtl(1.0L + ldexpl(1.0L, -2 * (3 + s)));
+  }
+  const long double x0_exact = scale / (gain_hyp * gain_circ);
+  worst_const = std::fmax(worst_const, fabsl(x0_exact - static_cast<long double>(tables.x0)));
+  std::printf("MEASURED pole_constants worst_vs_long_double_lsb38=%.4f x0=0x%llx\n",
+              static_cast<double>(worst_const), static_cast<unsigned long long>(tables.x0));
+  check(worst_const < 0.5, "pole constants are the rounded formulas (within 0.5 LSB)");
+
+  // Hand corner: a = d = 0 gives E = 1 within a few LSB of 2^-34.
+  const kudu::PoleCoef unit = kudu::pole(0, 0);
+  check(std::llabs(unit.a) <= 2 && std::llabs(unit.b) <= 2,
+        "pole(0, 0) is 1 within 2 LSB: A=" + std::to_string(unit.a) + " B=" + std::to_string(unit.b));
+  // First-order passthrough is not the pole unit's: pole() always evaluates the exact form.
+  const kudu::PoleCoef tesla = kudu::pole(kTeslaWHalfT, 0);
+  const double one_minus_exp = -std::expm1(-static_cast<double>(kTeslaWHalfT) / kEScale) * kEScale;
+  check(std::fabs(static_cast<double>(tesla.a) - one_minus_exp) <= 2.0,
+        "pole(TESLA, 0).A = 2^34 (1 - exp(-a)) within 2 LSB: A=" + std::to_string(tesla.a));
+
+  PoleWorst worst;
+  kudu::pole_take_peak();
+  const int64_t a_corners[] = {0, 1, 2, 1000, kTeslaWHalfT, int64_t{1} << 30, kEMax - 1, kEMax};
+  const int64_t d_corners[] = {kEMin, kEMin + 1, -(int64_t{1} << 30), -kDetune300Hz, -1, 0, 1,
+                               kDetune300Hz, int64_t{1} << 30, kEMax - 1, kEMax};
+  for (int64_t a : a_corners) {
+    for (int64_t d : d_corners) pole_error(a, d, worst);
+  }
+  const long corners = worst.pairs;
+  std::mt19937_64 rng(0x901e);
+  for (int i = 0; i < 3000; ++i) {
+    const int64_t a = static_cast<int64_t>(rng() % (static_cast<uint64_t>(1) << 31));
+    const int64_t d = static_cast<int64_t>(static_cast<int32_t>(rng()));
+    pole_error(a, d, worst);
+  }
+  const int64_t peak = kudu::pole_take_peak();
+  const long double bound = ldexpl(1.0L, -31);
+  const long double measured_claim = ldexpl(1.0L, -33);
+  std::printf("MEASURED pole_accuracy pairs=%ld corners=%ld mag_err=%.3Le (2^%.2f, a=%lld d=%lld) "
+              "phase_err=%.3Le rad (2^%.2f, a=%lld d=%lld) bound=2^-31\n",
+              worst.pairs, corners, worst.mag, static_cast<double>(log2l(worst.mag)),
+              static_cast<long long>(worst.mag_a), static_cast<long long>(worst.mag_d), worst.phase,
+              static_cast<double>(log2l(worst.phase)), static_cast<long long>(worst.phase_a),
+              static_cast<long long>(worst.phase_d));
+  std::printf("MEASURED pole_datapath_peak=%lld (2^%.3f, limit 2^39 for 40 bits)\n", static_cast<long long>(peak),
+              std::log2(static_cast<double>(peak)));
+  check(worst.pairs == corners + 3000 && corners == 88, "pole_accuracy: 3,000 random and 88 corner pairs");
+  check(worst.mag < bound, "pole_accuracy: ||E| - exp(-a)| below 2^-31");
+  check(worst.phase < bound, "pole_accuracy: |arg E - d| below 2^-31");
+  // The specification reports both below 2^-33 on its draw; this draw is printed
+  // against that figure, the binding bound being 2^-31.
+  std::printf("MEASURED pole_accuracy_below_2^-33 mag=%s phase=%s\n", worst.mag < measured_claim ? "yes" : "no",
+              worst.phase < measured_claim ? "yes" : "no");
+  check(worst.mag < 2 * measured_claim && worst.phase < 2 * measured_claim,
+        "pole_accuracy: both errors below 2^-32 (twice the specification's reported figure)");
+  check(peak < (int64_t{1} << 39), "pole iterations stay inside 40-bit two's complement");
+}
+
+// ---------------------------------------------------------------------------
+// (9) Exact-form decay: MAX_SAMPLES from near full scale, |v_k| against
+//     |v_0|·exp(-a k) and the phase step against d (6.7)
+// ---------------------------------------------------------------------------
+double wrap_angle(double angle) {
+  while (angle > M_PI) angle -= 2 * M_PI;
+  while (angle <= -M_PI) angle += 2 * M_PI;
+  return angle;
+}
+
+void test_exact_decay() {
+  const kudu::Config cfg{kDataW, 32};
+  const double state_per_lsb = 8192.0;           // 2^(SF - N + 1) at STATE_W = 32
+  const double full_scale = 131072.0;            // 2^17
+  const double state_scale = 1073741824.0;       // 2^30
+  const double a_rad = static_cast<double>(kTeslaWHalfT) / kEScale;
+  struct Case {
+    const char* name;
+    int64_t d;
+  };
+  const Case cases[] = {{"d0", 0},
+                        {"p300hz", kDetune300Hz},
+                        {"m300hz", -kDetune300Hz},
+                        {"dmin", kEMin},
+                        {"dmax", kEMax}};
+  double all_mag = 0, all_ratio = 0;
+  for (const Case& test_case : cases) {
+    kudu::Emulator emu(cfg);
+    emu.reset();
+    // Fill at zero detuning with F = 2^-3 until |v| passes 0.9 of full scale.
+    const kudu::PoleCoef fill_coef = kudu::pole(kTeslaWHalfT, 0);
+    const Cplx f_fill{kEMax, 0};
+    const Cplx drive{60000, 40000};
+    int fill_steps = 0;
+    while (magnitude(emu.out()) < 0.9 * full_scale && fill_steps < 100 && watchdog()) {
+      emu.update_ab(fill_coef, f_fill, drive, Cplx{}, fill_steps == 0, fill_steps & 3);
+      ++fill_steps;
+    }
+    const double v0 = magnitude(emu.state()) / state_per_lsb;
+    const kudu::PoleCoef coef = kudu::pole(kTeslaWHalfT, test_case.d);
+    const double d_rad = static_cast<double>(test_case.d) / kEScale;
+    Cplx prev_out = emu.out();
+    Cplx prev_state = emu.state();
+    double worst_mag = 0, worst_phase = 0, worst_ratio = 0, worst_state_ratio = 0, end_mag = 0;
+    int sat = 0;
+    for (int k = 1; k <= kMaxSamples && watchdog(); ++k) {
+      emu.update_ab(coef, f_fill, Cplx{}, Cplx{}, false, k & 3);
+      if (emu.state_sat() || emu.out_sat()) ++sat;
+      const Cplx out = emu.out();
+      const Cplx state = emu.state();
+      const double mag = magnitude(out);
+      worst_mag = std::fmax(worst_mag, std::fabs(mag - v0 * std::exp(-a_rad * k)));
+      // Output phase step: 2^-31 + 2^-30.5/|v_k| (state rounding) + 2^-17.5 (1/|v_k| + 1/|v_(k-1)|)
+      // (output rounding), magnitudes in full-scale units.
+      const double step = wrap_angle(std::atan2(static_cast<double>(out.im), static_cast<double>(out.re)) -
+                                     std::atan2(static_cast<double>(prev_out.im), static_cast<double>(prev_out.re)));
+      const double err = std::fabs(wrap_angle(step - d_rad));
+      const double mag_fs = mag / full_scale;
+      const double prev_fs = magnitude(prev_out) / full_scale;
+      const double state_fs = magnitude(state) / state_scale;
+      const double bound = std::ldexp(1.0, -31) + std::pow(2.0, -30.5) / state_fs +
+                           std::pow(2.0, -17.5) * (1.0 / mag_fs + 1.0 / prev_fs);
+      worst_phase = std::fmax(worst_phase, err);
+      worst_ratio = std::fmax(worst_ratio, err / bound);
+      // State phase step: 2^-31 + 2^-30.5/|v_k|.
+      const double state_step =
+          wrap_angle(std::atan2(static_cast<double>(state.im), static_cast<double>(state.re)) -
+                     std::atan2(static_cast<double>(prev_state.im), static_cast<double>(prev_state.re)));
+      const double state_bound = std::ldexp(1.0, -31) + std::pow(2.0, -30.5) / state_fs;
+      worst_state_ratio = std::fmax(worst_state_ratio, std::fabs(wrap_angle(state_step - d_rad)) / state_bound);
+      prev_out = out;
+      prev_state = state;
+      end_mag = mag;
+    }
+    std::printf("MEASURED exact_decay_%s d=%lld v0_lsb=%.1f worst_vs_exp_lsb=%.3f worst_phase_step_err_rad=%.3e "
+                "phase_err_over_bound=%.3f state_phase_err_over_bound=%.3f end_lsb=%.1f samples=%d\n",
+                test_case.name, static_cast<long long>(test_case.d), v0, worst_mag, worst_phase, worst_ratio,
+                worst_state_ratio, end_mag, kMaxSamples);
+    const std::string name = std::string("exact decay ") + test_case.name;
+    check(v0 > 0.9 * full_scale && v0 < full_scale, name + ": starts near full scale");
+    check(sat == 0, name + ": no saturation in the decay");
+    check(worst_mag <= 1.0, name + ": |v_k| within 1 LSB of |v_0|·exp(-a k)");
+    check(worst_ratio <= 1.0, name + ": output phase step within the bound of 6.7");
+    check(worst_state_ratio <= 1.0, name + ": state phase step within 2^-31 + 2^-30.5/|v_k|");
+    check(end_mag < 0.01 * v0, name + ": the field really decays");
+    all_mag = std::fmax(all_mag, worst_mag);
+    all_ratio = std::fmax(all_ratio, worst_ratio);
+  }
+  std::printf("MEASURED exact_decay_worst_vs_exp_lsb=%.3f phase_err_over_bound=%.3f (targets <= 1)\n", all_mag,
+              all_ratio);
+}
+
+// ---------------------------------------------------------------------------
+// (10) First-order gap of 6.4: (1 - a)^k against exp(-a k), and |E|^k with detuning
+// ---------------------------------------------------------------------------
+void test_first_order_gap() {
+  const kudu::Config cfg{kDataW, 32};
+  const double a_rad = static_cast<double>(kTeslaWHalfT) / kEScale;
+  const double state_per_lsb = 8192.0;
+  // Detuning raises |E| = ((1 - a)^2 + d^2)^(1/2) above 1 - a: the decay slows by
+  // about d^2/2 per sample against (1 - a)^k, so it meets exp(-a k) at |d| = a and
+  // overshoots it beyond; the gap passes the zero-detuning one at |d| = sqrt(2)·a.
+  double gap_d0 = 0;
+  for (const int64_t d : {int64_t{0}, kDetune300Hz, 2 * kDetune300Hz}) {
+    kudu::Emulator emu(cfg);
+    emu.reset();
+    // 0.77 of full scale, the level the specification quotes.
+    const kudu::Descriptor desc = tesla_desc(1.0, 0.0);
+    int steps = 0;
+    while (magnitude(emu.out()) < 0.77 * 131072.0 && steps < 20000 && watchdog()) {
+      emu.update(desc, 0, Cplx{110000, 0}, Cplx{}, steps == 0);
+      ++steps;
+    }
+    const double v0 = magnitude(emu.state()) / state_per_lsb;
+    const double d_rad = static_cast<double>(d) / kEScale;
+    const double pole_mag = std::hypot(1.0 - a_rad, d_rad);
+    double worst_geo = 0, gap = 0;
+    int gap_at = 0;
+    for (int k = 1; k <= 3 * kMaxSamples && watchdog(); ++k) {
+      emu.update(desc, d, Cplx{}, Cplx{}, false);
+      const double mag = magnitude(emu.out());
+      worst_geo = std::fmax(worst_geo, std::fabs(mag - v0 * std::pow(pole_mag, k)));
+      const double this_gap = v0 * std::exp(-a_rad * k) - mag;
+      if (std::fabs(this_gap) > std::fabs(gap)) {
+        gap = this_gap;
+        gap_at = k;
+      }
+    }
+    const double analytic = v0 * a_rad / (2.0 * std::exp(1.0));
+    std::printf("MEASURED first_order_gap d=%lld v0_lsb=%.1f gap_to_exp_lsb=%.3f at_k=%d analytic_d0_lsb=%.3f "
+                "worst_vs_abs_e_pow_k_lsb=%.3f\n",
+                static_cast<long long>(d), v0, gap, gap_at, analytic, worst_geo);
+    const std::string name = "first-order gap d=" + std::to_string(d);
+    check(worst_geo <= 1.0, name + ": decay follows |E|^k within 1 LSB");
+    if (d == 0) {
+      gap_d0 = gap;
+      // The property of 6.4: the gap is there and is |v_0|·a/(2e) near k = 1/a.
+      check(std::fabs(gap - analytic) <= 1.0, name + ": gap equals |v_0|·a/(2e) within 1 LSB");
+      check(std::abs(gap_at - static_cast<int>(1.0 / a_rad)) < 60, name + ": gap peaks near k = 1/a");
+      check(gap > 20.0, name + ": gap of about 25 LSB at 0.77 of full scale");
+    } else if (d == kDetune300Hz) {
+      check(gap < -10.0, name + ": |d| > a: the first-order decay is slower than exp(-a k)");
+    } else {
+      check(-gap > gap_d0, name + ": |d| > sqrt(2)·a: the gap exceeds the zero-detuning one");
+    }
+  }
+}
+
+// ---------------------------------------------------------------------------
+// (11) Emulator saturation flags (6.4) and the squared magnitude of 6.8
+// ---------------------------------------------------------------------------
+void test_emulator_flags() {
+  const kudu::Config cfg{kDataW, 32};
+  kudu::Emulator emu(cfg);
+  const Cplx f_big{kEMax, 0};
+  // The full-scale steps of test_corners: the output clips first, the state on step 17.
+  emu.reset();
+  for (int k = 0; k < 16; ++k) {
+    emu.update_ab(kudu::PoleCoef{}, f_big, Cplx{kMax18, 0}, Cplx{}, k == 0, 0);
+    if (k == 7) check(!emu.state_sat() && !emu.out_sat(), "flags clear while in range");
+  }
+  check(!emu.state_sat() && emu.out_sat(), "state 2147467264: output clips, state does not");
+  emu.update_ab(kudu::PoleCoef{}, f_big, Cplx{kMax18, 0}, Cplx{}, false, 0);
+  check(emu.state_sat() && emu.out_sat(), "state clips at 2^31-1: both flags");
+  // State -2^30 exactly gives v_out = -2^17 without a clip; only the IF negation of
+  // the next phase can clip: phase 1 negates Q, phase 2 negates I.
+  const Cplx f_both{kEMax, kEMax};
+  for (int if_phase = 0; if_phase < 4; ++if_phase) {
+    emu.reset();
+    for (int k = 0; k < 8; ++k) emu.update_ab(kudu::PoleCoef{}, f_big, Cplx{kMin18, 0}, Cplx{}, k == 0, if_phase);
+    check_eq(emu.state(), Cplx{-1073741824LL, 0}, "state at -2^30 after 8 steps");
+    check_eq(emu.out(), Cplx{kMin18, 0}, "v_out = -2^17 unclipped");
+    check(!emu.state_sat(), "no state clip at -2^30");
+    const bool next_negates_i = ((if_phase + 1) & 3) == 2;
+    check(emu.out_sat() == next_negates_i,
+          "out_sat from the IF negation of vI = -2^17 at if_phase " + std::to_string(if_phase));
+    emu.reset();
+    for (int k = 0; k < 8; ++k) emu.update_ab(kudu::PoleCoef{}, f_both, Cplx{kMin18, 0}, Cplx{}, k == 0, if_phase);
+    check_eq(emu.out(), Cplx{kMin18, kMin18}, "v_out = (-2^17, -2^17) unclipped");
+    const bool negates = ((if_phase + 1) & 3) == 1 || ((if_phase + 1) & 3) == 2;
+    check(emu.out_sat() == negates, "out_sat from the IF negation at if_phase " + std::to_string(if_phase));
+    emu.update_ab(kudu::PoleCoef{}, f_both, Cplx{kMin18, 0}, Cplx{}, true, -1);
+    check(!emu.out_sat(), "without a phase only the output rounding counts");
+  }
+  // update() is update_ab() with (w_half_t, dw).
+  kudu::Emulator one(cfg), two(cfg);
+  one.reset();
+  two.reset();
+  kudu::Descriptor desc = tesla_desc(1.5, 0.3);
+  std::mt19937_64 rng(0xab);
+  bool same_path = true;
+  for (int k = 0; k < 300; ++k) {
+    const int64_t dw = static_cast<int64_t>(rng() % 2000001) - 1000000;
+    const Cplx drive{static_cast<int64_t>(rng() % 200001) - 100000, static_cast<int64_t>(rng() % 200001) - 100000};
+    one.update(desc, dw, drive, Cplx{}, k == 0);
+    two.update_ab(kudu::PoleCoef{desc.w_half_t, dw}, desc.f, drive, Cplx{}, k == 0);
+    same_path = same_path && one.state() == two.state();
+  }
+  check(same_path, "update(desc, dw) equals update_ab({w_half_t, dw}, F)");
+
+  // Peak squares: floor((I^2 + Q^2) / 8), clamped to 2^32 - 1.
+  check_eq(kudu::peak_square(Cplx{kMin18, kMin18}), 4294967295LL, "peak of (-2^17, -2^17) clamps to 2^32-1");
+  check_eq(kudu::peak_square(Cplx{kMax18, kMax18}), 4294901760LL, "peak of (2^17-1, 2^17-1)");
+  check_eq(kudu::peak_square(Cplx{kMin18, 0}), 2147483648LL, "peak of -2^17 is 2^31");
+  check_eq(kudu::peak_square(Cplx{kMax18, 0}), 2147450880LL, "peak of 2^17-1 floors");
+  check_eq(kudu::peak_square(Cplx{2, 1}), 0, "peak of (2, 1) floors to 0");
+  check_eq(kudu::peak_square(Cplx{3, 0}), 1, "peak of 3 is 1");
+  check_eq(kudu::peak_square(Cplx{-92682, 92682}), 2147488281LL, "peak of |(-92682, 92682)|^2");
+}
+
+// ---------------------------------------------------------------------------
+// (12) Timing helpers of 6.3 and 8.1
+// ---------------------------------------------------------------------------
+void test_timing() {
+  check_eq(kudu::ctrl_latency(0), 18, "L_CTRL at adc_delay 0");
+  check_eq(kudu::ctrl_latency(7), 25, "L_CTRL at adc_delay 7");
+  check_eq(kudu::ctrl_latency(14), 32, "L_CTRL at adc_delay 14");
+  check_eq(kudu::ctrl_latency(15), 32, "adc_delay 15 acts as 14");
+  using kudu::AbortCause;
+  check_eq(kudu::abort_seen_cycle(AbortCause::RdErr, 1000), 1002, "RRESP error seen at h + 2");
+  check_eq(kudu::abort_seen_cycle(AbortCause::WrErr, 1000), 1002, "BRESP error seen at h + 2");
+  check_eq(kudu::abort_seen_cycle(AbortCause::CapOverflow, 1000), 1001, "capture overflow seen at u + 1");
+  check_eq(kudu::abort_seen_cycle(AbortCause::Interlock, 1000), 1002, "interlock seen at p + 2");
+  // First tick at 1000, SAMPLE_DIV 128, delay 0: sample k's decision cycle is 1017 + 128 k.
+  check_eq(kudu::abort_index_for_cycle(500, 1000, 128, 0, 50), 0, "abort long before sample 0");
+  check_eq(kudu::abort_index_for_cycle(1016, 1000, 128, 0, 50), 0, "seen one before decision 0");
+  check_eq(kudu::abort_index_for_cycle(1017, 1000, 128, 0, 50), 1, "seen in decision 0: sample 0 runs");
+  check_eq(kudu::abort_index_for_cycle(1144, 1000, 128, 0, 50), 1, "seen one before decision 1");
+  check_eq(kudu::abort_index_for_cycle(1145, 1000, 128, 0, 50), 2, "seen in decision 1");
+  // Delay 14: decisions at 1031 + 500 k at SAMPLE_DIV 500.
+  check_eq(kudu::abort_index_for_cycle(1030, 1000, 500, 14, 50), 0, "delay 14: before decision 0");
+  check_eq(kudu::abort_index_for_cycle(1031 + 500 * 7, 1000, 500, 14, 50), 8, "delay 14: in decision 7");
+  check_eq(kudu::abort_index_for_cycle(1031 + 500 * 7 - 1, 1000, 500, 14, 50), 7, "delay 14: before decision 7");
+  check_eq(kudu::abort_index_for_cycle(1017 + 128 * 60, 1000, 128, 0, 50), 50, "capped at n_all");
+  check_eq(kudu::abort_index_for_cycle(1017 + 128 * 49, 1000, 128, 0, 50), 50, "in the last decision: n_all");
+  check_eq(kudu::abort_index_for_cycle(1017 + 128 * 49 - 1, 1000, 128, 0, 50), 49, "before the last decision");
+}
+
+// ---------------------------------------------------------------------------
+// (13) Model::tick: pole form and hold rule (6.7), pulse statistics (6.8), monitor (6.9)
+// ---------------------------------------------------------------------------
+struct FormLog {
+  int active = 0, held = 0, exact_updates = 0, ab_wrong = 0, emu_wrong = 0, stats_wrong = 0, mon_wrong = 0;
+  int idle_flags = 0, sat_samples = 0;
+  uint32_t peak_drive = 0, peak_field = 0;
+  bool state_sat = false, out_sat = false;
+};
+
+// One pulse as run_pulse runs it. At every tick: (A, B) of the update against the
+// rule (first-order set: (w_half_t, dw); exact set: pole(w_half_t, dw) for a pulse
+// sample, else the previous (A, B)); the model's emulator against a second
+// emulator fed with those coefficients; the statistics against sums kept here; the
+// monitor fields against the sample.
+FormLog run_form_pulse(Harness& harness, kudu::Emulator& shadow, const kudu::Descriptor& desc,
+                       const std::vector<kudu::TableEntry>& tables, int ticks_until_first, int ticks_after,
+                       int abort_at = -1, int abort_call_tick = -1, bool after_load = false,
+                       const kudu::TickIn* fixed_in = nullptr) {
+  FormLog log;
+  harness.model.arm_pulse(desc, tables, ticks_until_first);
+  kudu::TickOut prev = harness.last;
+  const int total = ticks_until_first + static_cast<int>(desc.n_all()) + ticks_after;
+  const int n_all = static_cast<int>(desc.n_all());
+  for (int t = 1; t <= total; ++t) {
+    if (t == abort_call_tick) harness.model.abort_from(abort_at, after_load);
+    const kudu::TickIn in = fixed_in ? *fixed_in : harness.random_in();
+    const kudu::TickOut out = harness.tick(in);
+    const int sample = t - ticks_until_first;
+    const bool in_pulse = sample >= 0 && sample < n_all;
+    const bool aborted = in_pulse && abort_at >= 0 && sample >= abort_at;
+    const bool active = in_pulse && !aborted;
+    const kudu::Descriptor& set = harness.model.active();
+    kudu::PoleCoef want = prev.ab;
+    if (!set.pole_exact) {
+      want = kudu::PoleCoef{set.w_half_t, out.dw};
+    } else if (active) {
+      want = kudu::pole(set.w_half_t, out.dw);
+      ++log.exact_updates;
+    } else {
+      ++log.held;
+    }
+    if (out.ab != want) ++log.ab_wrong;
+    shadow.update_ab(want, set.f, out.emu_drive, out.emu_beam, active && sample == 0, out.phase);
+    if (shadow.out() != out.emu_v || shadow.state_sat() != out.emu_state_sat ||
+        shadow.out_sat() != out.emu_out_sat) {
+      ++log.emu_wrong;
+    }
+    if (active) {
+      ++log.active;
+      log.peak_drive = std::max(log.peak_drive, kudu::peak_square(out.dac));
+      log.peak_field = std::max(log.peak_field, kudu::peak_square(out.ctrl.y));
+      if (shadow.state_sat() || shadow.out_sat()) ++log.sat_samples;
+      log.state_sat = log.state_sat || shadow.state_sat();
+      log.out_sat = log.out_sat || shadow.out_sat();
+    } else if (shadow.state_sat() || shadow.out_sat()) {
+      ++log.idle_flags;
+    }
+    if (harness.model.peak_drive_sq() != log.peak_drive || harness.model.peak_field_sq() != log.peak_field ||
+        harness.model.emu_sat_count() != std::min(log.sat_samples, 65535) ||
+        harness.model.emu_state_sat() != log.state_sat || harness.model.emu_out_sat() != log.out_sat) {
+      ++log.stats_wrong;
+    }
+    // Monitor: valid for a pulse sample, fields of that sample; held otherwise.
+    if (out.mon_valid != active) ++log.mon_wrong;
+    if (active) {
+      const int want_phase = sample < static_cast<int>(desc.fill_len) ? 1 : (sample < static_cast<int>(desc.n_tab()) ? 2 : 3);
+      if (out.mon_u != out.dac || out.mon_v != out.ctrl.y || out.mon_index != sample ||
+          out.mon_phase != want_phase || out.mon_first != (sample == 0) || out.mon_last != (sample == n_all - 1)) {
+        ++log.mon_wrong;
+      }
+      if (want_phase == 3 && out.mon_u != Cplx{}) ++log.mon_wrong;  // zero drive in decay
+    } else if (out.mon_u != prev.mon_u || out.mon_v != prev.mon_v || out.mon_index != prev.mon_index ||
+               out.mon_phase != prev.mon_phase || out.mon_first != prev.mon_first ||
+               out.mon_last != prev.mon_last) {
+      ++log.mon_wrong;
+    }
+    prev = out;
+  }
+  return log;
+}
+
+void check_form(const FormLog& log, const std::string& name) {
+  check(log.ab_wrong == 0, name + ": (A, B) of every update (" + std::to_string(log.ab_wrong) + " wrong)");
+  check(log.emu_wrong == 0, name + ": emulator output and flags with those (A, B)");
+  check(log.stats_wrong == 0, name + ": peaks, emu_sat_count and sticky flags");
+  check(log.mon_wrong == 0, name + ": monitor valid, fields and hold (" + std::to_string(log.mon_wrong) + " wrong)");
+}
+
+void test_pole_form_model() {
+  Harness harness;
+  harness.model.reset();
+  kudu::Emulator shadow(kudu::Config{kDataW, 32});
+  shadow.reset();
+  check(harness.model.coef() == kudu::PoleCoef{}, "(A, B) zero after reset");
+
+  // Exact pulse: broken-line detuning; the (A, B) follow pole(a, dw) sample by sample.
+  kudu::Descriptor exact1 = base_pulse(21);
+  exact1.pole_exact = true;
+  exact1.fill_len = 6;
+  exact1.flat_len = 7;
+  exact1.decay_len = 5;
+  exact1.detune_start = -kDetune300Hz;
+  exact1.fill_slope = 40000000;
+  exact1.flat_slope = -30000000;
+  FormLog log = run_form_pulse(harness, shadow, exact1, ff_tables(exact1, 9000), 3, 4);
+  check_form(log, "exact pulse");
+  check(log.active == 18 && log.exact_updates == 18 && log.held == 5, "exact pulse: 18 pole updates, 5 held after");
+  check(harness.last.ab == kudu::pole(exact1.w_half_t, harness.last.dw), "between pulses: pole of the held dw");
+  const kudu::PoleCoef exact1_last = harness.last.ab;
+
+  // First-order pulse: (w_half_t, dw) at every update, between pulses too.
+  kudu::Descriptor first1 = base_pulse(22);
+  first1.w_half_t = 3 * kTeslaWHalfT;
+  log = run_form_pulse(harness, shadow, first1, ff_tables(first1, 7000), 2, 3);
+  check_form(log, "first-order pulse");
+  check(log.held == 1 && log.exact_updates == 0, "first-order pulse: no pole updates; the tick before its load holds");
+  check(harness.last.ab == kudu::PoleCoef{first1.w_half_t, harness.last.dw}, "first-order between pulses");
+  check(harness.last.ab != exact1_last, "the form really changed");
+  const kudu::PoleCoef first1_last = harness.last.ab;
+
+  // Exact pulse cut after the active-set load, before sample 0's decision: the set
+  // is exact but no sample runs, so every update keeps the first-order (A, B).
+  kudu::Descriptor exact_cut = exact1;
+  exact_cut.tag = 23;
+  log = run_form_pulse(harness, shadow, exact_cut, ff_tables(exact_cut, 9000), 3, 3, 0, 3, true);
+  check_form(log, "exact pulse cut after the load");
+  check(harness.model.active().tag == 23 && harness.model.active().pole_exact, "cut after load: the set loaded");
+  check(log.active == 0 && log.held == static_cast<int>(exact_cut.n_all()) + 4,
+        "cut after load: every update from the load on held");
+  check(harness.last.ab == first1_last, "cut after load: the first-order (A, B) held");
+  check(harness.last.ab != kudu::pole(exact_cut.w_half_t, harness.last.dw), "the held value differs from a new pole");
+
+  // Exact pulse aborted from sample 5: samples 5 on and the gap after keep pole(a, dw_4).
+  kudu::Descriptor exact2 = exact1;
+  exact2.tag = 24;
+  exact2.w_half_t = 5 * kTeslaWHalfT;
+  log = run_form_pulse(harness, shadow, exact2, ff_tables(exact2, 9000), 2, 3, 5, 2 + 3);
+  check_form(log, "exact pulse aborted from 5");
+  check(log.active == 5 && log.exact_updates == 5, "aborted exact pulse: five pole updates");
+
+  // Late start of an exact pulse (cut before the load): the set stays, so do (A, B).
+  const kudu::PoleCoef before_late = harness.last.ab;
+  kudu::Descriptor late = exact1;
+  late.tag = 25;
+  late.w_half_t = 0;
+  log = run_form_pulse(harness, shadow, late, ff_tables(late, 9000), 3, 1, 0, 1);
+  check_form(log, "late start");
+  check(harness.model.active().tag == 24 && harness.last.ab == before_late, "late start: set and (A, B) unchanged");
+
+  // Saturating exact pulse on the emulator detector input: the state clips in the
+  // pulse and the output stays clipped for a while after it; only pulse samples count.
+  kudu::Descriptor hot = base_pulse(26);
+  hot.pole_exact = true;
+  hot.det_emu = true;
+  hot.f = Cplx{kEMax, kEMax};
+  hot.u0 = Cplx{0, 0};
+  hot.fill_len = 40;
+  hot.flat_len = 10;
+  hot.decay_len = 30;
+  hot.detune_start = 0;
+  hot.fill_slope = 0;
+  hot.flat_slope = 0;
+  std::vector<kudu::TableEntry> hot_tables(hot.n_tab());
+  for (auto& entry : hot_tables) entry.ff = Cplx{kMax18, kMax18};
+  log = run_form_pulse(harness, shadow, hot, hot_tables, 1, 40);
+  check_form(log, "saturating exact pulse");
+  std::printf("MEASURED model_emu_sat samples=%d idle_flagged=%d peak_drive_sq=%u peak_field_sq=%u\n",
+              harness.model.emu_sat_count(), log.idle_flags, harness.model.peak_drive_sq(),
+              harness.model.peak_field_sq());
+  check(harness.model.emu_sat_count() > 20 && harness.model.emu_state_sat() && harness.model.emu_out_sat(),
+        "saturating pulse: count and both sticky flags");
+  check(log.idle_flags > 10, "saturating pulse: clipped updates after the pulse exist and do not count");
+  check(harness.model.peak_drive_sq() == kudu::peak_square(Cplx{kMax18, kMax18}), "peak drive of full-scale FF");
+  check(harness.model.peak_field_sq() > 0, "peak field seen through the emulator");
+  harness.model.clear_stats();
+  check(harness.model.peak_drive_sq() == 0 && harness.model.peak_field_sq() == 0 && harness.model.emu_sat_count() == 0 &&
+            !harness.model.emu_state_sat() && !harness.model.emu_out_sat() && harness.model.sat_count() == 0,
+        "clear_stats zeroes the statistics");
+  for (int t = 0; t < 5; ++t) {
+    const kudu::TickOut out = harness.tick(harness.random_in());
+    shadow.update_ab(out.ab, harness.model.active().f, out.emu_drive, out.emu_beam, false, out.phase);
+  }
+  check(harness.model.emu_sat_count() == 0 && !harness.model.emu_out_sat() && harness.model.peak_field_sq() == 0,
+        "updates between pulses leave the cleared statistics at zero");
+
+  // A first-order pulse after the exact ones: (w_half_t, dw) again from its first sample.
+  kudu::Descriptor first2 = base_pulse(27);
+  first2.det_emu = true;
+  log = run_form_pulse(harness, shadow, first2, ff_tables(first2, 4000), 2, 2);
+  check_form(log, "first-order pulse after exact ones");
+
+  // Reset in operation: (A, B) back to zero, first-order.
+  kudu::Descriptor exact3 = exact1;
+  exact3.tag = 28;
+  harness.model.arm_pulse(exact3, ff_tables(exact3, 9000), 1);
+  for (int t = 0; t < 4; ++t) harness.tick(harness.random_in());
+  check(harness.last.ab == kudu::pole(exact3.w_half_t, harness.last.dw), "exact pulse running before the reset");
+  harness.model.reset();
+  const kudu::TickOut after = harness.tick(harness.random_in());
+  check(after.ab == kudu::PoleCoef{} && !after.mon_valid && after.mon_index == 0 && after.mon_u == Cplx{},
+        "reset: (A, B) zero, monitor cleared");
+}
+
 }  // namespace
 
 int main() {
@@ -1021,6 +1590,12 @@ int main() {
   test_detector_inverse();
   test_descriptor();
   test_model_tick();
+  test_pole_accuracy();
+  test_exact_decay();
+  test_first_order_gap();
+  test_emulator_flags();
+  test_timing();
+  test_pole_form_model();
   const bool pass = g_failures == 0 && g_checks > 100;
   std::printf("MEASURED model_selfcheck checks=%d failures=%d steps=%ld\n", g_checks, g_failures, g_steps);
   std::printf("RESULT %s model_selfcheck: %d checks, %d failed\n", pass ? "PASS" : "FAIL", g_checks,
