@@ -474,7 +474,8 @@ wide. The
 output to the IF mux and the monitor is v rounded to DATA_W:
 ``v_out = sat_N(round(v, SF − N + 1))``.
 
-Saturation flags of an update, reported with ``v_valid_o``: ``state_sat`` when
+Saturation flags of an update, registered with ``v_valid_o`` and held until
+the next update: ``state_sat`` when
 either ``sat_S`` clipped, ``out_sat`` when either component of ``v_out``
 clipped or the IF sample's negation (6.6) clipped. They feed the pulse
 statistics of 6.8.
@@ -660,6 +661,46 @@ step it forms pole(a, d_(k+1)) in the idle cycles after sample k's decision,
 and keeps pole(a, d_k) for a sample that does not step (decay, an abort).
 At the first sample it forms both pole(a, d_0) and pole(a, d_0 + step).
 
+A 40-bit add behind a variable shifter does not fit one 2 ns cycle at the slow
+corner, so every iteration takes a shift cycle and an add cycle, and two runs
+circulate in the two stages; step 0 of a run starts from y = 0 and enters the
+add stage directly. After ``load_i`` (cycle 0):
+
+========================  ========================================================
+cycle                     event
+========================  ========================================================
+1                         hyperbolic step 0 in the add stage
+2 + 2s                    add cycle of hyperbolic step s = 0 … 35
+73                        r = x + y; E(d_0) enters the add stage and E(d_0 + step)
+                          the shift stage
+74 + 2s                   add cycle of step s = 0 … 33 of E(d_0); E(d_0 + step) one
+                          cycle later
+141, 142                  rounding; ready from 142 and 143
+SAMPLE_DIV + 18 + D       sample 1's decision (D = ``adc_delay``; the load is the
+                          pre-tick before sample 0): at least 146, so 3 cycles to
+                          spare at SAMPLE_DIV = 128, D = 0
+========================  ========================================================
+
+After the decision of sample k ≥ 1 (cycle 0):
+
+========================  ========================================================
+cycle                     event
+========================  ========================================================
+1                         ``coef_a_o``, ``coef_b_o`` = pole(a, d_k): the look-ahead
+                          result, or held
+3                         the look-ahead run E(d_k + step of sample k + 1) enters
+                          (the detuning candidates have settled)
+4 + 2s                    add cycle of step s = 0 … 33
+71, 72                    rounding; ready from 72, long before the next decision
+                          (at least 128 cycles later)
+========================  ========================================================
+
+Sample 0's own update keeps the previous (A, B) (its state starts from zero);
+pole(a, d_0) appears at the decision after sample 0. ``a_deadline`` asserts
+that no decision finds its run unfinished. A first-order pulse passes
+``w_half_t_i`` and ``dw_i`` through, and a register tracks them, so an exact
+pulse after a first-order one holds the right values.
+
 6.8 Pulse statistics
 --------------------
 
@@ -680,11 +721,13 @@ emu_state_sat,     sticky: any pulse sample's update set ``state_sat`` / ``out_s
 emu_out_sat
 =================  =====================================================================
 
-The squares use ``kudu_mul`` (one 18×18 product per stage). The emulator's
-flags for sample k come with ``v_valid_o``, up to 64 cycles after the DAC
-update, so the drain (8.1) waits for ``kudu_monitor``'s ``idle_o``: no square
-or emulator result of a pulse sample is still on its way when the record is
-frozen.
+The four squares go one after another through one shared ``kudu_mul`` (one
+18×18 product per stage); the peaks are final 7 cycles after the DAC update.
+The emulator's flags for sample k come with ``v_valid_o``, up to 64 cycles
+after the DAC update, so the drain (8.1) waits for ``kudu_monitor``'s
+``idle_o``, which is low from the cycle of a pulse sample's ``dac_update_i``
+until its squares and its emulator flags are in: no result of a pulse sample
+is still on its way when the record is frozen.
 
 6.9 Monitor port
 ----------------
@@ -1049,11 +1092,14 @@ Datapath
     in  start_i[32], fill_slope_i[32], flat_slope_i[32]
     out dw_o[32]
     out dw_fill_o[32], dw_flat_o[32]                     dw after a fill / flattop step from the
-                                                         present acc (for the pole unit's look-ahead)
+                                                         present acc (for the pole unit's look-ahead),
+                                                         valid from the third cycle after a step or a
+                                                         slope change, held until the next step
 
   kudu_pole
     in  load_i                                           the active-set load: form r from w_half_t_i
-    in  exact_i, w_half_t_i[32]                          active pole form and ω½T
+    in  exact_i, w_half_t_i[32]                          active pole form and ω½T, read in the cycle
+                                                         after load_i
     in  sample_i, active_i, first_i, slope_i,            the decision cycle and the role taken there
         next_slope_i
     in  dw_i[32], dw_fill_i[32], dw_flat_i[32]           from kudu_detuning
