@@ -2,7 +2,7 @@
 // as a 48-bit accumulator with LSB 2^-50, stepped in each sample's decision
 // cycle. Both candidate sums are formed ahead in two-stage split adds (24-bit
 // halves, registered carry), so the step is a select and dw_o is valid in the
-// next cycle.
+// next cycle; the candidates also go out for the pole unit's look-ahead.
 module kudu_detuning (
     input  logic                        clk_i,
     // rst_ni also disables the assertions, which Verilator counts as a
@@ -16,7 +16,9 @@ module kudu_detuning (
     input  logic signed          [31:0] start_i,
     input  logic signed          [31:0] fill_slope_i,
     input  logic signed          [31:0] flat_slope_i,
-    output logic signed          [31:0] dw_o
+    output logic signed          [31:0] dw_o,
+    output logic signed          [31:0] dw_fill_o,
+    output logic signed          [31:0] dw_flat_o
 );
 
   localparam int unsigned AccW = kudu_pkg::DetAccW;  // 48
@@ -133,6 +135,12 @@ module kudu_detuning (
 
   // floor(acc / 2^16): the E-format detuning, at most one LSB low.
   assign dw_o = acc_q[AccW-1:OutShift];
+
+  // The detuning a fill or a flattop step would give from the present acc:
+  // right from the third cycle after acc or a slope last changed, the step's
+  // own cycle counted, and held until the next step.
+  assign dw_fill_o = cand_q[CandFill][AccW-1:OutShift];
+  assign dw_flat_o = cand_q[CandFlat][AccW-1:OutShift];
 
 `ifndef SYNTHESIS
   // ---------------------------------------------------------------------------

@@ -1,6 +1,7 @@
-// Cavity emulator: Eq. (3) of the reference paper in its delta form, one
-// iterative update per sample on a single shared 18x18 multiplier, exact
-// accumulation in two 36-bit halves, and IF up-conversion for the next tick.
+// Cavity emulator: Eq. (3) of the reference paper in its delta form with the
+// pole's coefficients (A, B), one iterative update per sample on a single
+// shared 18x18 multiplier, exact accumulation in two 36-bit halves, IF
+// up-conversion for the next tick, and the update's saturation flags.
 module kudu_emulator #(
     parameter int unsigned DATA_W  = 18,
     parameter int unsigned STATE_W = 32
@@ -18,21 +19,23 @@ module kudu_emulator #(
     input  logic signed [DATA_W-1:0] drive_im_i,
     input  logic signed [DATA_W-1:0] beam_re_i,
     input  logic signed [DATA_W-1:0] beam_im_i,
-    input  logic signed [      31:0] w_half_t_i,
-    input  logic signed [      31:0] dw_i,
+    input  logic signed [      31:0] coef_a_i,
+    input  logic signed [      31:0] coef_b_i,
     input  logic signed [      31:0] f_re_i,
     input  logic signed [      31:0] f_im_i,
     output logic                     busy_o,
     output logic signed [DATA_W-1:0] if_o,
     output logic                     v_valid_o,
     output logic signed [DATA_W-1:0] v_re_o,
-    output logic signed [DATA_W-1:0] v_im_o
+    output logic signed [DATA_W-1:0] v_im_o,
+    output logic                     state_sat_o,
+    output logic                     out_sat_o
 );
 
   // ---------------------------------------------------------------------------
   // Formats
   // ---------------------------------------------------------------------------
-  localparam int unsigned CoefW = kudu_pkg::EFmtW;  // omega_half*T, detuning, F
+  localparam int unsigned CoefW = kudu_pkg::EFmtW;  // A, B and F
   localparam int unsigned CoefFrac = kudu_pkg::EFmtFrac;  // their LSB is 2^-34
   localparam int unsigned ErrW = DATA_W + 1;  // e = u - ub, exact
   localparam int unsigned StateFrac = STATE_W - kudu_pkg::StateIntBits;
@@ -83,10 +86,10 @@ module kudu_emulator #(
 
   // The four real products of one component, in schedule order.
   typedef enum logic [1:0] {
-    TermHalfBw = 2'd0,  // omega_half*T times own component
-    TermDetune = 2'd1,  // detuning times the other component
-    TermFre    = 2'd2,  // F re times e
-    TermFim    = 2'd3   // F im times e
+    TermCoefA = 2'd0,  // A times own component
+    TermCoefB = 2'd1,  // B times the other component
+    TermFre   = 2'd2,  // F re times e
+    TermFim   = 2'd3   // F im times e
   } term_e;
 
   typedef enum logic [2:0] {
@@ -117,9 +120,9 @@ module kudu_emulator #(
   endfunction
 
   // Sign of each real product in Sr and Si (section 6.4):
-  // Sr = .. - a*vr - d*vi + Fr*er - Fi*ei,  Si = .. - a*vi + d*vr + Fr*ei + Fi*er.
+  // Sr = .. - A*vr - B*vi + Fr*er - Fi*ei,  Si = .. - A*vi + B*vr + Fr*ei + Fi*er.
   function automatic logic term_negated(input logic dest, input term_e term);
-    if (term == TermHalfBw) begin
+    if (term == TermCoefA) begin
       return 1'b1;
     end
     return (dest == DestRe) && (term != TermFre);
@@ -148,10 +151,14 @@ module kudu_emulator #(
   logic signed [ DATA_W-1:0] v_re_q;
   logic signed [ DATA_W-1:0] v_im_q;
   logic signed [ DATA_W-1:0] if_q;
+  logic                      state_sat_q;  // of this update, from the state step
+  logic                      vout_sat_q;  // of this update, from the output rounding
+  logic                      state_sat_out_q;
+  logic                      out_sat_out_q;
 
   // Datapath registers, qualified by the schedule: no reset needed.
-  logic signed [  CoefW-1:0] w_half_t_q;
-  logic signed [  CoefW-1:0] dw_q;
+  logic signed [  CoefW-1:0] coef_a_q;
+  logic signed [  CoefW-1:0] coef_b_q;
   logic signed [  CoefW-1:0] f_re_q;
   logic signed [  CoefW-1:0] f_im_q;
   logic signed [   ErrW-1:0] err_re_q;
@@ -183,8 +190,8 @@ module kudu_emulator #(
   logic                      low_carry_q;
   logic        [  HalfW-1:0] low_hi_q;
 
-  logic        [  HalfW-1:0] acc_lo_q      [2];
-  logic        [  HalfW-1:0] acc_hi_q      [2];
+  logic        [  HalfW-1:0] acc_lo_q                                                [2];
+  logic        [  HalfW-1:0] acc_hi_q                                                [2];
 
   logic                      pipe_busy;
   assign pipe_busy = op_valid_q || mul1_valid_q || mul2_valid_q || align_valid_q || low_valid_q;
@@ -206,17 +213,17 @@ module kudu_emulator #(
   assign step_term = term_e'(step_q[3:2]);
   assign step_x_high = step_q[1];
   assign step_y_high = step_q[0];
-  // a and d pair with the state, F with e; Sr takes (vr, vi, er, ei) in term
+  // A and B pair with the state, F with e; Sr takes (vr, vi, er, ei) in term
   // order, Si the same with re and im swapped.
   assign step_y_is_err = (step_term == TermFre) || (step_term == TermFim);
   assign step_y_is_im = step_q[2] ^ step_dest;
 
   always_comb begin
     unique case (step_term)
-      TermHalfBw: step_coef = w_half_t_q;
-      TermDetune: step_coef = dw_q;
-      TermFre: step_coef = f_re_q;
-      TermFim: step_coef = f_im_q;
+      TermCoefA: step_coef = coef_a_q;
+      TermCoefB: step_coef = coef_b_q;
+      TermFre:   step_coef = f_re_q;
+      TermFim:   step_coef = f_im_q;
     endcase
   end
 
@@ -311,14 +318,10 @@ module kudu_emulator #(
   logic signed [STATE_W-1:0] state_im_next;
   logic signed [ DATA_W-1:0] vout_re_next;
   logic signed [ DATA_W-1:0] vout_im_next;
-  // Saturation of the state and of the output is by design silent: the port
-  // contract has no flag for it.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                      state_re_sat;
   logic                      state_im_sat;
   logic                      vout_re_sat;
   logic                      vout_im_sat;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign sum_re_top = {acc_hi_q[DestRe], acc_lo_q[DestRe][HalfW-1:CoefFrac]};
   assign sum_im_top = {acc_hi_q[DestIm], acc_lo_q[DestIm][HalfW-1:CoefFrac]};
@@ -367,7 +370,11 @@ module kudu_emulator #(
   // IF sample for the tick after the one the update belongs to.
   logic [1:0] next_phase;
   logic signed [DATA_W-1:0] if_next;
+  logic if_neg_sat;
   assign next_phase = if_phase_q + 2'd1;
+  // A negated phase clips only the most negative output.
+  assign if_neg_sat = ((next_phase == IfPhaseNegQ) && (vout_im_q == DataMin)) ||
+                      ((next_phase == IfPhaseNegI) && (vout_re_q == DataMin));
 
   always_comb begin
     unique case (next_phase)
@@ -393,6 +400,10 @@ module kudu_emulator #(
       v_re_q <= '0;
       v_im_q <= '0;
       if_q <= '0;
+      state_sat_q <= 1'b0;
+      vout_sat_q <= 1'b0;
+      state_sat_out_q <= 1'b0;
+      out_sat_out_q <= 1'b0;
       op_valid_q <= 1'b0;
       mul1_valid_q <= 1'b0;
       mul2_valid_q <= 1'b0;
@@ -431,16 +442,20 @@ module kudu_emulator #(
           if (!pipe_busy) begin
             state_re_q <= state_re_next;
             state_im_q <= state_im_next;
+            state_sat_q <= state_re_sat || state_im_sat;
             fsm_q <= StOutRound;
           end
         end
         StOutRound: begin
+          vout_sat_q <= vout_re_sat || vout_im_sat;
           fsm_q <= StOutput;
         end
         StOutput: begin
           v_re_q <= vout_re_q;
           v_im_q <= vout_im_q;
           if_q <= if_next;
+          state_sat_out_q <= state_sat_q;
+          out_sat_out_q <= vout_sat_q || if_neg_sat;
           v_valid_q <= 1'b1;
           busy_q <= 1'b0;
           fsm_q <= StIdle;
@@ -457,10 +472,10 @@ module kudu_emulator #(
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i) begin
     if ((fsm_q == StIdle) && upd_i) begin
-      w_half_t_q <= w_half_t_i;
-      dw_q <= dw_i;
-      f_re_q <= f_re_i;
-      f_im_q <= f_im_i;
+      coef_a_q <= coef_a_i;
+      coef_b_q <= coef_b_i;
+      f_re_q   <= f_re_i;
+      f_im_q   <= f_im_i;
       err_re_q <= ErrW'(drive_re_i) - ErrW'(beam_re_i);
       err_im_q <= ErrW'(drive_im_i) - ErrW'(beam_im_i);
     end
@@ -512,6 +527,8 @@ module kudu_emulator #(
   assign v_re_o = v_re_q;
   assign v_im_o = v_im_q;
   assign if_o = if_q;
+  assign state_sat_o = state_sat_out_q;
+  assign out_sat_o = out_sat_out_q;
 
   // ---------------------------------------------------------------------------
   // Elaboration checks
@@ -560,7 +577,32 @@ module kudu_emulator #(
       v_im_o
   ) && $stable(
       if_o
+  ) && $stable(
+      state_sat_o
+  ) && $stable(
+      out_sat_o
   ))));
+  // The coefficients and F hold through an update: the pole unit changes
+  // (A, B) only in the cycle of upd_i, when they are taken.
+  a_coef_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_o |-> ($stable(
+      coef_a_i
+  ) && $stable(
+      coef_b_i
+  ) && $stable(
+      f_re_i
+  ) && $stable(
+      f_im_i
+  )));
+  // A flagged clip leaves a component at a limit of its range.
+  localparam logic signed [STATE_W-1:0] StateMax = {1'b0, {(STATE_W - 1) {1'b1}}};
+  localparam logic signed [STATE_W-1:0] StateMin = {1'b1, {(STATE_W - 1) {1'b0}}};
+  a_state_sat_at_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (v_valid_o && state_sat_o) |->
+    (state_re_q inside {StateMax, StateMin} || state_im_q inside {StateMax, StateMin}));
+  a_out_sat_at_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (v_valid_o && out_sat_o) |->
+    (v_re_o inside {DataMax, DataMin} || v_im_o inside {DataMax, DataMin}));
 `endif
 
 endmodule

@@ -1,10 +1,10 @@
-// Unit test of kudu_emulator against kudu::Emulator bit for bit: the TESLA set and
-// random sets over fill, flattop and decay, beam window, state clear at a pulse's
-// first sample, pulses back to back, state saturation, reset in operation; update
-// time; decay envelopes (TESLA, and a host-programmed exact-exponential decay).
-// With +trace=<file> it also writes the RTL's output trace for the double-precision
-// check (TESLA and random sets only). STATE_W is a build parameter (TB_STATE_W, with
-// the same -GSTATE_W); the envelope checks hold at the default 32 only.
+// Unit test of kudu_emulator against kudu::Emulator bit for bit, with the (A, B)
+// coefficients of either pole form taken from the model: TESLA and random sets over
+// fill, flattop and decay, beam window, state clear, pulses back to back, state and
+// output saturation flags, reset in operation, update time; decay envelopes of both
+// forms. +trace=<file> writes the RTL output trace for the double-precision check,
+// +decay_exp and +decay_first run the MAX_SAMPLES decays of the two forms. STATE_W is
+// a build parameter (TB_STATE_W with the same -GSTATE_W); envelopes need 32.
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -17,8 +17,8 @@
 
 #include "Vkudu_emulator.h"
 #include "kudu_model.h"
+#include "unit_bench.h"
 #include "verilated.h"
-#include "coverage_write.h"
 
 namespace {
 
@@ -34,43 +34,52 @@ static_assert(kStateW >= kDataW + 2 && kStateW <= 32, "STATE_W outside the speci
 constexpr bool kEnvelopeChecks = kStateW == 32;
 constexpr int64_t kFs = int64_t{1} << (kDataW - 1);
 constexpr uint32_t kMask = (1u << kDataW) - 1;
-constexpr int kSampleDiv = 128;            // upd_i every 128 cycles
-constexpr int kTargetUpdate = 64;          // the specification's emulator update bound
-constexpr long kWatchdogCycles = 20000000;  // the test needs about 9 million
+constexpr int kSampleDiv = 128;             // upd_i every 128 cycles, the smallest SAMPLE_DIV
+constexpr int kTargetUpdate = 64;           // the specification's emulator update bound
+constexpr long kWatchdogCycles = 20000000;  // the longest run needs about 9 million
 constexpr int64_t kTeslaWHalfT = 23423913;  // 2π·217 Hz·1 µs in E format (LSB 2^-34)
-constexpr double kTeslaHalfBw = 2 * M_PI * 217.0 * 1e-6;  // physical omega_half*T, 217 Hz at 1 us
+constexpr int64_t kDetune300Hz = 32383290;  // 2π·300 Hz·1 µs in E format
+constexpr int64_t kEMax = 2147483647;       // E-format range ends
+constexpr int64_t kEMin = -2147483648LL;
+constexpr int kMaxSamples = 4096;           // MAX_SAMPLES: the length of the decay runs
 constexpr double kLsbPerState = 1.0 / (1 << (kStateW - 2 - kDataW + 1));  // output LSB per state LSB
+constexpr double kEScale = 17179869184.0;   // 2^34
 
 int64_t sx(uint32_t raw) { return kudu::sign_extend(raw, kDataW); }
 uint32_t bits(int64_t value) { return static_cast<uint32_t>(value) & kMask; }
+double mag(const kudu::Cplx& value) { return std::hypot(static_cast<double>(value.re), static_cast<double>(value.im)); }
+double arg(const kudu::Cplx& value) { return std::atan2(static_cast<double>(value.im), static_cast<double>(value.re)); }
+double wrap_angle(double angle) {
+  while (angle > M_PI) angle -= 2 * M_PI;
+  while (angle <= -M_PI) angle += 2 * M_PI;
+  return angle;
+}
 
 // One pulse of the emulator's input stream.
 struct PulseSpec {
   std::string name;
-  kudu::Descriptor desc;       // w_half_t, f, detune_start, slopes, lengths, ub, ub window
+  kudu::Descriptor desc;       // pole_exact, w_half_t, f, detune_start, slopes, lengths, ub window
   kudu::Cplx u_fill, u_flat;   // drive levels (DATA_W units)
   int drive_noise = 0;         // uniform ± noise on the drive per sample
   int between = 0;             // samples with u = 0 after decay, before the next pulse
   int reset_at = -1;           // sample index at which rst_ni falls (-1: none)
   bool to_trace = false;       // goes to the double-precision trace
-  bool decay_check = false;    // check the decay envelope
-  double exp_rate = 0;         // > 0: check the decay against |v_0|·exp(-exp_rate·k)
+  bool decay_check = false;    // check the first-order decay envelope |E|^k
 };
 
 struct Stats {
-  long samples = 0, pulses = 0, firsts = 0, beam_samples = 0, state_sat = 0, out_sat = 0, resets = 0;
+  long samples = 0, pulses = 0, exact_pulses = 0, firsts = 0, beam_samples = 0, resets = 0;
+  long state_sat = 0, out_sat = 0, neg_only_out_sat = 0;
   int max_update = 0, min_update = 1 << 30;
-  double decay_vs_exp_lsb = 0, decay_vs_geometric_lsb = 0, model_decay_vs_exp_lsb = 0;
+  double decay_vs_geometric_lsb = 0, decay_vs_exp_lsb = 0;
   long decay_points = 0;
-  // Decay of the host-rule pulse against the physical exponential.
-  double host_rule_vs_exp_lsb = 0, model_host_rule_vs_exp_lsb = 0;
-  double host_rule_v0_lsb = 0, host_rule_last_lsb = 0;
-  long host_rule_points = 0;
 };
 
-class Harness {
+class Bench {
  public:
-  Harness(VerilatedContext* ctx, FILE* trace) : dut_(new Vkudu_emulator(ctx)), model_(cfg()), trace_(trace) {
+  Bench(VerilatedContext* ctx, kudu_unit::Checker& checker, FILE* trace)
+      : dut_(new Vkudu_emulator(ctx)), checker_(checker), watchdog_(checker, kWatchdogCycles), model_(cfg()),
+        trace_(trace) {
     dut_->clk_i = 0;
     dut_->rst_ni = 1;
     dut_->upd_i = 0;
@@ -83,45 +92,43 @@ class Harness {
     return c;
   }
 
-  void expect(bool ok, const char* what) {
-    ++checks_;
-    if (!ok && ++fails_ <= 15) std::printf("FAIL cycle %ld (%s, sample %ld): %s\n", cycle_, pulse_name_.c_str(), index_, what);
-  }
-
   void reset(int hold) {
-    dut_->rst_ni = 0;
     dut_->upd_i = 0;
+    dut_->rst_ni = 0;
     dut_->eval();
     for (int iter = 0; iter < hold; ++iter) {
       clock();
-      expect(!dut_->v_valid_o, "no v_valid_o in reset");
+      checker_.expect(!dut_->v_valid_o, "no v_valid_o in reset");
     }
     dut_->rst_ni = 1;
     dut_->eval();
     model_.reset();
     detuning_.reset();
+    held_ = kudu::PoleCoef{};
     want_if_ = 0;
-    expect(dut_->if_o == 0 && !dut_->v_valid_o && !dut_->busy_o, "after reset: if_o zero, idle");
+    checker_.expect(dut_->if_o == 0 && !dut_->v_valid_o && !dut_->busy_o, "after reset: if_o zero, idle");
     ++stats_.resets;
   }
 
+  // A pulse and the gap after it. Pulse samples take the coefficients of the set's
+  // form; gap samples run with u = 0 and the held detuning and (A, B) (6.7).
   void run_pulse(const PulseSpec& spec, std::mt19937_64& rng) {
     const kudu::Descriptor& d = spec.desc;
     pulse_name_ = spec.name;
     ++stats_.pulses;
+    if (d.pole_exact) ++stats_.exact_pulses;
     const int n_tab = static_cast<int>(d.n_tab()), n_all = static_cast<int>(d.n_all());
     if (trace_ && spec.to_trace) {
       std::fprintf(trace_, "pulse %s\n", spec.name.c_str());
-      std::fprintf(trace_, "param data_w %d\nparam state_w %d\nparam w_half_t %lld\nparam f_re %lld\nparam f_im %lld\n",
-                   kDataW, kStateW, (long long)d.w_half_t, (long long)d.f.re, (long long)d.f.im);
+      std::fprintf(trace_, "param data_w %d\nparam state_w %d\nparam pole_exact %d\nparam w_half_t %lld\n", kDataW,
+                   kStateW, d.pole_exact ? 1 : 0, (long long)d.w_half_t);
+      std::fprintf(trace_, "param f_re %lld\nparam f_im %lld\n", (long long)d.f.re, (long long)d.f.im);
       std::fprintf(trace_, "param detune_start %lld\nparam fill_slope %lld\nparam flat_slope %lld\n",
                    (long long)d.detune_start, (long long)d.fill_slope, (long long)d.flat_slope);
       std::fprintf(trace_, "param fill_len %u\nparam flat_len %u\nparam decay_len %u\n", d.fill_len, d.flat_len,
                    d.decay_len);
     }
-    // The active set is loaded before the first sample: parameters on the pins from here.
-    params_ = d;
-    double decay_v0 = 0, decay_pole = 0, exp_v0 = 0;
+    double decay_v0 = 0, decay_pole = 0;
     for (int k = 0; k < n_all + spec.between; ++k) {
       index_ = k;
       const bool in_pulse = k < n_all;
@@ -146,87 +153,50 @@ class Harness {
       } else if (in_pulse) {
         detuning_.step(k < static_cast<int>(d.fill_len) ? 1 : (k < n_tab ? 2 : 0), d);
       }
+      kudu::PoleCoef coef{d.w_half_t, detuning_.dw()};
+      if (d.pole_exact) coef = in_pulse ? kudu::pole(d.w_half_t, detuning_.dw()) : held_;
+      held_ = coef;
       if (k == spec.reset_at) {
-        sample(first, drive, beam, detuning_.dw(), 10 + k % 30);
+        sample(first, drive, beam, coef, d.f, 10 + k % 30);
         return;
       }
-      if (spec.exp_rate > 0 && k == n_tab) {
-        // |v_0| at full state precision, before the first decay update.
-        const kudu::Cplx s = model_.state();
-        exp_v0 = std::hypot(static_cast<double>(s.re), static_cast<double>(s.im)) * kLsbPerState;
-        stats_.host_rule_v0_lsb = exp_v0;
-      }
       if (spec.decay_check && k == n_tab) {
-        // |v_0| at full state precision, and the pole of the decay (u = 0, detuning held).
-        const kudu::Cplx s = model_.state();
-        decay_v0 = std::hypot(static_cast<double>(s.re), static_cast<double>(s.im)) * kLsbPerState;
-        const double a = d.w_half_t * std::ldexp(1.0, -34), dwt = detuning_.dw() * std::ldexp(1.0, -34);
-        decay_pole = std::hypot(1.0 - a, dwt);
+        // |v_0| at full state precision, and the first-order pole of the decay.
+        decay_v0 = mag(model_.state()) * kLsbPerState;
+        decay_pole = std::hypot(1.0 - d.w_half_t / kEScale, detuning_.dw() / kEScale);
       }
-      const kudu::Cplx got = sample(first, drive, beam, detuning_.dw(), -1);
+      const kudu::Cplx got = sample(first, drive, beam, coef, d.f, -1);
       if (trace_ && spec.to_trace && in_pulse)
         std::fprintf(trace_, "s %d %lld %lld %lld %lld %lld %lld\n", k, (long long)drive.re, (long long)drive.im,
                      (long long)beam.re, (long long)beam.im, (long long)got.re, (long long)got.im);
       if (spec.decay_check && k >= n_tab && k < n_all) {
         const int j = k - n_tab + 1;  // decay updates so far
-        const double a = d.w_half_t * std::ldexp(1.0, -34);
-        const double mag = std::hypot(static_cast<double>(got.re), static_cast<double>(got.im));
-        const kudu::Cplx mo = model_.out();
-        const double model_mag = std::hypot(static_cast<double>(mo.re), static_cast<double>(mo.im));
-        const double exp_env = decay_v0 * std::exp(-a * j);
-        const double geo_env = decay_v0 * std::pow(decay_pole, j);
-        stats_.decay_vs_exp_lsb = std::max(stats_.decay_vs_exp_lsb, std::fabs(mag - exp_env));
-        stats_.model_decay_vs_exp_lsb = std::max(stats_.model_decay_vs_exp_lsb, std::fabs(model_mag - exp_env));
-        stats_.decay_vs_geometric_lsb = std::max(stats_.decay_vs_geometric_lsb, std::fabs(mag - geo_env));
+        const double a = d.w_half_t / kEScale;
+        stats_.decay_vs_geometric_lsb = std::max(stats_.decay_vs_geometric_lsb, std::fabs(mag(got) - decay_v0 * std::pow(decay_pole, j)));
+        stats_.decay_vs_exp_lsb = std::max(stats_.decay_vs_exp_lsb, std::fabs(mag(got) - decay_v0 * std::exp(-a * j)));
         ++stats_.decay_points;
       }
-      if (spec.exp_rate > 0 && k >= n_tab && k < n_all) {
-        // The expected envelope is the continuous decay of the specification's
-        // physical omega_half*T, not anything derived from the programmed word.
-        const int j = k - n_tab + 1;
-        const double want = exp_v0 * std::exp(-spec.exp_rate * j);
-        const double mag = std::hypot(static_cast<double>(got.re), static_cast<double>(got.im));
-        const kudu::Cplx mo = model_.out();
-        const double model_mag = std::hypot(static_cast<double>(mo.re), static_cast<double>(mo.im));
-        stats_.host_rule_vs_exp_lsb = std::max(stats_.host_rule_vs_exp_lsb, std::fabs(mag - want));
-        stats_.model_host_rule_vs_exp_lsb =
-            std::max(stats_.model_host_rule_vs_exp_lsb, std::fabs(model_mag - want));
-        stats_.host_rule_last_lsb = mag;
-        ++stats_.host_rule_points;
-      }
     }
   }
 
-  long checks_ = 0, fails_ = 0;
-  Stats stats_;
-
- private:
-  void clock() {
-    dut_->contextp()->timeInc(1);
-    dut_->clk_i = 1;
-    dut_->eval();
-    dut_->contextp()->timeInc(1);
-    dut_->clk_i = 0;
-    dut_->eval();
-    if (++cycle_ > kWatchdogCycles) {
-      std::printf("RESULT FAIL unit_emulator: watchdog after %ld cycles\n", cycle_);
-      std::exit(1);
-    }
-  }
-
-  // One sample period starting with upd_i; returns the RTL's rounded output.
-  kudu::Cplx sample(bool first, const kudu::Cplx& drive, const kudu::Cplx& beam, int64_t dw, int reset_offset) {
+  // One sample period starting with upd_i; checks the RTL against the model bit for
+  // bit and returns the RTL's rounded output.
+  kudu::Cplx sample(bool first, const kudu::Cplx& drive, const kudu::Cplx& beam, const kudu::PoleCoef& coef,
+                    const kudu::Cplx& f, int reset_offset) {
     const int phase = phase_;
     phase_ = (phase_ + 1) & 3;
-    // Model: the update of this sample, the output and the IF sample for the next tick's phase.
     const kudu::Cplx prev_state = model_.state();
-    model_.update(params_, dw, drive, beam, first);
+    model_.update_ab(coef, f, drive, beam, first, phase);
     const kudu::Cplx want = model_.out();
     const int64_t want_if = model_.if_sample((phase + 1) & 3);
-    const kudu::Cplx st = model_.state();
-    const int64_t state_max = (int64_t{1} << (kStateW - 1)) - 1;
-    if (std::llabs(st.re) >= state_max || std::llabs(st.im) >= state_max) ++stats_.state_sat;
-    if (std::llabs(want.re) >= kFs - 1 || std::llabs(want.im) >= kFs - 1) ++stats_.out_sat;
+    const bool want_state_sat = model_.state_sat(), want_out_sat = model_.out_sat();
+    if (want_state_sat) ++stats_.state_sat;
+    if (want_out_sat) ++stats_.out_sat;
+    // Output clip from the IF negation alone: the rounding itself stayed in range.
+    const int shift = kStateW - 2 - kDataW + 1;
+    const bool round_clip = static_cast<int64_t>(kudu::round_half_up(model_.state().re, shift)) != want.re ||
+                            static_cast<int64_t>(kudu::round_half_up(model_.state().im, shift)) != want.im;
+    if (want_out_sat && !round_clip) ++stats_.neg_only_out_sat;
     ++stats_.samples;
 
     kudu::Cplx got;
@@ -246,53 +216,68 @@ class Harness {
       dut_->drive_im_i = upd ? bits(drive.im) : junk(rng_);
       dut_->beam_re_i = upd ? bits(beam.re) : junk(rng_);
       dut_->beam_im_i = upd ? bits(beam.im) : junk(rng_);
-      // Parameters and detuning are stable through the update.
-      dut_->w_half_t_i = static_cast<uint32_t>(params_.w_half_t);
-      dut_->f_re_i = static_cast<uint32_t>(params_.f.re);
-      dut_->f_im_i = static_cast<uint32_t>(params_.f.im);
-      dut_->dw_i = static_cast<uint32_t>(dw);
+      // Coefficients are stable from upd_i through the update; junk once it is over.
+      const bool in_update = upd || (!seen && offset > 0);
+      dut_->coef_a_i = in_update ? static_cast<uint32_t>(coef.a) : static_cast<uint32_t>(rng_());
+      dut_->coef_b_i = in_update ? static_cast<uint32_t>(coef.b) : static_cast<uint32_t>(rng_());
+      dut_->f_re_i = in_update ? static_cast<uint32_t>(f.re) : static_cast<uint32_t>(rng_());
+      dut_->f_im_i = in_update ? static_cast<uint32_t>(f.im) : static_cast<uint32_t>(rng_());
       dut_->eval();
       if (upd) {
-        expect(!dut_->busy_o, "idle when upd_i comes");
-        expect(sx(dut_->if_o) == want_if_, "if_o held from the last update to the next upd_i");
+        checker_.expect(!dut_->busy_o, "%s sample %ld: idle when upd_i comes", pulse_name_.c_str(), index_);
+        checker_.expect(sx(dut_->if_o) == want_if_, "%s sample %ld: if_o held from the last update to upd_i",
+                        pulse_name_.c_str(), index_);
       }
       if (dut_->v_valid_o) {
-        expect(!seen, "one v_valid_o per update");
+        checker_.expect(!seen, "%s sample %ld: one v_valid_o per update", pulse_name_.c_str(), index_);
         if (!seen && offset > 0) {
           seen = true;
           stats_.max_update = std::max(stats_.max_update, offset);
           stats_.min_update = std::min(stats_.min_update, offset);
           got = {sx(dut_->v_re_o), sx(dut_->v_im_o)};
-          const bool ok = got == want && sx(dut_->if_o) == want_if;
-          expect(got == want, "v_re_o/v_im_o equal kudu::Emulator out()");
-          expect(sx(dut_->if_o) == want_if, "if_o is the up-conversion for the next tick's phase");
-          if (!ok && fails_ <= 15)
-            std::printf("     in: first=%d phase=%d u=%lld%+lldi ub=%lld%+lldi dw=%lld a=%lld F=%lld%+lldi prev_state=%lld%+lldi\n"
-                        "     expected v=%lld%+lldi if=%lld, got v=%lld%+lldi if=%lld\n",
-                        first, phase, (long long)drive.re, (long long)drive.im, (long long)beam.re, (long long)beam.im,
-                        (long long)dw, (long long)params_.w_half_t, (long long)params_.f.re, (long long)params_.f.im,
-                        (long long)prev_state.re, (long long)prev_state.im, (long long)want.re, (long long)want.im,
-                        (long long)want_if, (long long)got.re, (long long)got.im, (long long)sx(dut_->if_o));
+          const bool ok = got == want && sx(dut_->if_o) == want_if && bool(dut_->state_sat_o) == want_state_sat &&
+                          bool(dut_->out_sat_o) == want_out_sat;
+          checker_.expect(ok,
+                          "%s sample %ld: first=%d phase=%d u=%lld%+lldi ub=%lld%+lldi A=%lld B=%lld F=%lld%+lldi "
+                          "prev_state=%lld%+lldi: want v=%lld%+lldi if=%lld sat=%d/%d, got v=%lld%+lldi if=%lld sat=%d/%d",
+                          pulse_name_.c_str(), index_, first, phase, (long long)drive.re, (long long)drive.im,
+                          (long long)beam.re, (long long)beam.im, (long long)coef.a, (long long)coef.b,
+                          (long long)f.re, (long long)f.im, (long long)prev_state.re, (long long)prev_state.im,
+                          (long long)want.re, (long long)want.im, (long long)want_if, want_state_sat, want_out_sat,
+                          (long long)got.re, (long long)got.im, (long long)sx(dut_->if_o), int(dut_->state_sat_o),
+                          int(dut_->out_sat_o));
         }
       } else if (seen) {
-        expect(!dut_->busy_o, "busy_o low after v_valid_o");
-        expect(sx(dut_->if_o) == want_if, "if_o held after the update");
+        checker_.expect(!dut_->busy_o, "%s sample %ld: busy_o low after v_valid_o", pulse_name_.c_str(), index_);
+        checker_.expect(sx(dut_->if_o) == want_if, "%s sample %ld: if_o held after the update", pulse_name_.c_str(),
+                        index_);
       }
       clock();
     }
-    expect(seen, "v_valid_o within the sample period");
+    checker_.expect(seen, "%s sample %ld: v_valid_o within the sample period", pulse_name_.c_str(), index_);
     want_if_ = want_if;
     return got;
   }
 
+  const kudu::Emulator& model() const { return model_; }
+  Stats stats_;
+
+ private:
+  void clock() {
+    kudu_unit::clock_cycle(dut_.get());
+    watchdog_.tick();
+  }
+
   std::unique_ptr<Vkudu_emulator> dut_;
+  kudu_unit::Checker& checker_;
+  kudu_unit::Watchdog watchdog_;
   kudu::Emulator model_;
   kudu::Detuning detuning_;
-  kudu::Descriptor params_;
+  kudu::PoleCoef held_;
   FILE* trace_;
   std::mt19937 rng_{0x5eed0099};
   std::string pulse_name_;
-  long cycle_ = 0, index_ = 0;
+  long index_ = 0;
   int phase_ = 0;
   int64_t want_if_ = 0;
 };
@@ -300,9 +285,10 @@ class Harness {
 // The TESLA set: ω½T = 2π·217 Hz·1 µs, F = 2·ω½T (real), drive 0.8 FS in fill and
 // 0.4 FS in flattop so |v| settles near 0.8 FS; broken-line detuning +50 Hz to
 // -100 Hz over the fill, to -300 Hz over the flattop; beam in the flattop.
-PulseSpec tesla_set() {
+PulseSpec tesla_set(bool exact) {
   PulseSpec p;
-  p.name = "tesla";
+  p.name = exact ? "tesla_exact" : "tesla";
+  p.desc.pole_exact = exact;
   p.desc.w_half_t = kTeslaWHalfT;
   p.desc.f = {2 * kTeslaWHalfT, 0};
   p.desc.detune_start = 5396000;
@@ -318,17 +304,18 @@ PulseSpec tesla_set() {
   p.u_flat = {52429, 0};
   p.between = 3;
   p.to_trace = true;
-  p.decay_check = true;
+  p.decay_check = !exact;
   return p;
 }
 
 // A random physical set: ω½T from 0.3 to 20 times TESLA, |F| = g·ω½T with a random
 // phase, drive chosen so |v| stays in 0.5..0.9 FS, moderate detuning and slopes.
-PulseSpec random_set(std::mt19937_64& rng, int number) {
+PulseSpec random_set(std::mt19937_64& rng, int number, bool exact) {
   auto uniform = [&](double lo, double hi) { return std::uniform_real_distribution<double>(lo, hi)(rng); };
   auto ilen = [&](int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); };
   PulseSpec p;
-  p.name = "random" + std::to_string(number);
+  p.name = "random" + std::to_string(number) + (exact ? "x" : "");
+  p.desc.pole_exact = exact;
   const double a = kTeslaWHalfT * std::exp(uniform(std::log(0.3), std::log(20.0)));
   const double gain = uniform(1.0, 2.5), f_phase = uniform(-M_PI, M_PI);
   p.desc.w_half_t = static_cast<int64_t>(a);
@@ -356,14 +343,41 @@ PulseSpec random_set(std::mt19937_64& rng, int number) {
   return p;
 }
 
-// Sets that drive the state into saturation (|v| beyond 2 in Q2.30) and the output to its rails.
+// Constant detuning (both slopes zero), the double-precision check's lfilter case:
+// TESLA at 0 and +-300 Hz, and the exact form at both ends of the detuning range,
+// where |F| = 0.05 keeps the rotating transient below full scale.
+PulseSpec constant_set(bool exact, int64_t detune, const char* name) {
+  PulseSpec p;
+  p.name = name;
+  p.desc.pole_exact = exact;
+  p.desc.w_half_t = kTeslaWHalfT;
+  const bool range_end = detune == kEMax || detune == kEMin;
+  p.desc.f = range_end ? kudu::Cplx{820627795, 253849925} : kudu::Cplx{kTeslaWHalfT, 0};
+  p.desc.detune_start = detune;
+  p.desc.fill_len = 400;
+  p.desc.flat_len = 300;
+  p.desc.decay_len = 500;
+  p.desc.ub = {6000, -4000};
+  p.desc.ub_start = 300;
+  p.desc.ub_len = 200;
+  p.u_fill = range_end ? kudu::Cplx{91750, 0} : kudu::Cplx{65536, 0};
+  p.u_flat = range_end ? kudu::Cplx{45875, -20000} : kudu::Cplx{32768, 10000};
+  p.between = 2;
+  p.to_trace = true;
+  return p;
+}
+
+// Sets that drive the state into saturation (|v| beyond 2 in Q2.30) and the output
+// to its rails, in both forms (3 and 4 exact, 4 at the low end of the detuning range).
 PulseSpec saturating_set(int number) {
   PulseSpec p;
   p.name = "saturate" + std::to_string(number);
+  p.desc.pole_exact = number >= 3;
   p.desc.w_half_t = number == 2 ? 0 : kTeslaWHalfT / 4;
   const int64_t big = (int64_t{1} << 31) - 1;  // F just below 2^-3
-  p.desc.f = number == 0 ? kudu::Cplx{big, 0} : (number == 1 ? kudu::Cplx{-big, -big} : kudu::Cplx{0, big});
-  p.desc.detune_start = number == 1 ? 30000000 : 0;
+  p.desc.f = number == 0 ? kudu::Cplx{big, 0}
+                         : (number == 1 || number == 4 ? kudu::Cplx{-big, -big} : kudu::Cplx{0, big});
+  p.desc.detune_start = number == 1 ? 30000000 : (number == 4 ? kEMin : 0);
   p.desc.fill_len = 60;
   p.desc.flat_len = 60;
   p.desc.decay_len = 200;
@@ -373,30 +387,72 @@ PulseSpec saturating_set(int number) {
   return p;
 }
 
-// The host programs w_half_t so that Eq. (3)'s pole 1 - w_half_t equals
-// exp(-omega_half*T) of the TESLA cavity (217 Hz, T = 1 us): with zero detuning
-// the recursion then decays as the continuous exponential, not only to first
-// order. F = 2·w_half_t, drive 0.8 FS for ln 2 / (omega_half*T) = 508 samples
-// fills to 0.8 FS, 0.4 FS holds it there, then a decay of 5000 samples takes
-// the field down by a factor of about 900.
-PulseSpec host_rule_decay_set() {
+// The output at exactly -2^17 without a rounding clip: F = 2^31 - 1 and u = -2^17
+// for 8 samples put the state at -2^30; with A = B = 0 it holds there, and the IF
+// sample's negation clips at every tick whose phase negates I (6.4, 6.6).
+PulseSpec negation_set() {
   PulseSpec p;
-  p.name = "host_rule_decay";
-  p.desc.w_half_t = std::llround(std::ldexp(1.0, 34) * -std::expm1(-kTeslaHalfBw));
-  p.desc.f = {2 * p.desc.w_half_t, 0};
-  p.desc.detune_start = 0;
-  p.desc.fill_slope = 0;
-  p.desc.flat_slope = 0;
-  p.desc.fill_len = 508;
-  p.desc.flat_len = 200;
-  p.desc.decay_len = 5000;
-  p.desc.ub_start = 0;
-  p.desc.ub_len = 0;
-  p.u_fill = {104858, 0};
-  p.u_flat = {52429, 0};
-  p.between = 2;
-  p.exp_rate = kTeslaHalfBw;
+  p.name = "if_negation";
+  p.desc.w_half_t = 0;
+  p.desc.f = {kEMax, 0};
+  p.desc.fill_len = 8;
+  p.desc.flat_len = 0;
+  p.desc.decay_len = 16;
+  p.u_fill = {-kFs, 0};
+  p.between = 1;
   return p;
+}
+
+// MAX_SAMPLES decay from near full scale through the RTL with the model's (A, B):
+// fill at zero detuning with F = 2^-3 until |v| passes 0.9 FS, then u = 0 with the
+// decay's coefficients. Checks the RTL bit for bit (in sample()) and returns the
+// worst envelope and phase-step figures against the form's reference.
+struct DecayFigures {
+  double v0 = 0, worst_env = 0, worst_exp = 0, worst_phase = 0, worst_phase_ratio = 0, gap = 0, end = 0;
+  int gap_at = 0, fill = 0;
+};
+
+DecayFigures decay_run(Bench& bench, const char* name, bool exact, int64_t dw) {
+  const kudu::Cplx f{kEMax, 0};
+  const kudu::PoleCoef fill_coef = exact ? kudu::pole(kTeslaWHalfT, 0) : kudu::PoleCoef{kTeslaWHalfT, 0};
+  const kudu::PoleCoef decay_coef = exact ? kudu::pole(kTeslaWHalfT, dw) : kudu::PoleCoef{kTeslaWHalfT, dw};
+  DecayFigures fig;
+  kudu::Cplx out;
+  while (mag(out) < 0.9 * kFs && fig.fill < 100) {
+    out = bench.sample(fig.fill == 0, {60000, 40000}, {}, fill_coef, f, -1);
+    ++fig.fill;
+  }
+  fig.v0 = mag(bench.model().state()) * kLsbPerState;
+  const double a = kTeslaWHalfT / kEScale, d = dw / kEScale;
+  const double first_order_pole = std::hypot(1.0 - a, d);
+  kudu::Cplx prev = out;
+  for (int k = 1; k <= kMaxSamples; ++k) {
+    out = bench.sample(false, {}, {}, decay_coef, f, -1);
+    const double exp_env = fig.v0 * std::exp(-a * k);
+    const double env = exact ? exp_env : fig.v0 * std::pow(first_order_pole, k);
+    fig.worst_env = std::max(fig.worst_env, std::fabs(mag(out) - env));
+    fig.worst_exp = std::max(fig.worst_exp, std::fabs(mag(out) - exp_env));
+    const double gap = exp_env - mag(out);
+    if (std::fabs(gap) > std::fabs(fig.gap)) {
+      fig.gap = gap;
+      fig.gap_at = k;
+    }
+    // Phase step on the output: 2^-31 (pole) + 2^-30.5/|v_k| (state rounding)
+    // + 2^-17.5 (1/|v_k| + 1/|v_(k-1)|) (output rounding), |v| in full-scale units.
+    const double err = std::fabs(wrap_angle(wrap_angle(arg(out) - arg(prev)) - d));
+    const double state_fs = mag(bench.model().state()) * std::ldexp(1.0, -(kStateW - 2));
+    const double bound = std::ldexp(1.0, -31) + std::pow(2.0, -30.5) / state_fs +
+                         std::pow(2.0, -17.5) * (kFs / mag(out) + kFs / mag(prev));
+    fig.worst_phase = std::max(fig.worst_phase, err);
+    fig.worst_phase_ratio = std::max(fig.worst_phase_ratio, err / bound);
+    prev = out;
+  }
+  fig.end = mag(out);
+  std::printf("MEASURED %s_decay_%s v0_lsb=%.1f worst_vs_envelope_lsb=%.3f (%s) worst_vs_exp_lsb=%.3f gap_to_exp_lsb=%.3f "
+              "at_k=%d worst_phase_step_err_rad=%.3e phase_err_over_bound=%.3f end_lsb=%.1f samples=%d\n",
+              exact ? "exact" : "first", name, fig.v0, fig.worst_env, exact ? "exp(-a k)" : "|E|^k", fig.worst_exp,
+              fig.gap, fig.gap_at, fig.worst_phase, fig.worst_phase_ratio, fig.end, kMaxSamples);
+  return fig;
 }
 
 }  // namespace
@@ -405,102 +461,137 @@ int main(int argc, char** argv) {
   auto ctx = std::make_unique<VerilatedContext>();
   ctx->commandArgs(argc, argv);
   const char* trace_arg = ctx->commandArgsPlusMatch("trace=");
-  // +decay_exp: also require the TESLA decay within 1 LSB of |v_0|·exp(-w_half·kT).
-  // Eq. (3)'s pole (1 - w_half·T) + i·dw·T meets that only to first order, so this
-  // criterion is kept as its own run; the default run checks the exact discrete
-  // envelope |v_0|·|E|^k within 1 LSB.
   const char* exp_arg = ctx->commandArgsPlusMatch("decay_exp");
-  const bool require_exp = exp_arg && std::strlen(exp_arg) > 0;
+  const char* first_arg = ctx->commandArgsPlusMatch("decay_first");
+  const bool decay_exp = exp_arg && std::strlen(exp_arg) > 0;
+  const bool decay_first = first_arg && std::strlen(first_arg) > 0;
   std::string trace_path;
   if (trace_arg && std::strlen(trace_arg) > 7) trace_path = trace_arg + 7;  // after "+trace="
+  const std::string width_run = "unit_emulator_w" + std::to_string(kStateW);
+  const std::string run_name = !trace_path.empty() ? "unit_emulator_dp"
+                               : decay_exp        ? "unit_emulator_decay_exp"
+                               : decay_first      ? "unit_emulator_decay_first"
+                               : kEnvelopeChecks  ? "unit_emulator"
+                                                  : width_run;
+  kudu_unit::Checker checker(run_name);
+  if (!kEnvelopeChecks && (!trace_path.empty() || decay_exp || decay_first))
+    checker.fail_now("+trace, +decay_exp and +decay_first need STATE_W = 32");
   FILE* trace = nullptr;
   if (!trace_path.empty()) {
     trace = std::fopen(trace_path.c_str(), "w");
-    if (!trace) {
-      std::printf("RESULT FAIL unit_emulator_dp: cannot write %s\n", trace_path.c_str());
-      return 1;
-    }
-    std::fprintf(trace, "# kudu_emulator RTL output, DATA_W %d, STATE_W %d: TESLA set and random sets\n", kDataW, kStateW);
+    if (!trace) checker.fail_now("cannot write %s", trace_path.c_str());
+    std::fprintf(trace, "# kudu_emulator RTL output, DATA_W %d, STATE_W %d: TESLA and random sets, both pole forms\n",
+                 kDataW, kStateW);
   }
-  const std::string width_run = "unit_emulator_w" + std::to_string(kStateW);
-  if (!kEnvelopeChecks && (trace || require_exp)) {
-    std::printf("RESULT FAIL %s: +trace and +decay_exp need STATE_W = 32\n", width_run.c_str());
-    return 1;
-  }
-  const char* run_name = trace ? "unit_emulator_dp"
-                               : (require_exp ? "unit_emulator_decay_exp"
-                                              : (kEnvelopeChecks ? "unit_emulator" : width_run.c_str()));
 
-  Harness harness(ctx.get(), trace);
-  // Coverage builds write their data on every way out (tb/coverage/coverage_write.h).
+  Bench bench(ctx.get(), checker, trace);
   kudu_cov::arm(ctx.get());
   std::mt19937_64 rng(0x5eed000a);
-  harness.reset(3);
+  bench.reset(3);
+  const Stats& st = bench.stats_;
+
+  if (decay_exp || decay_first) {
+    // The MAX_SAMPLES decays at detuning 0, +-300 Hz and both ends of the range
+    // (exact form), or at 0 and +300 Hz (first-order form).
+    struct Case {
+      const char* name;
+      int64_t dw;
+    };
+    const std::vector<Case> cases = decay_exp ? std::vector<Case>{{"d0", 0},
+                                                                   {"p300hz", kDetune300Hz},
+                                                                   {"m300hz", -kDetune300Hz},
+                                                                   {"dmin", kEMin},
+                                                                   {"dmax", kEMax}}
+                                              : std::vector<Case>{{"d0", 0}, {"p300hz", kDetune300Hz}};
+    double worst_env = 0, worst_ratio = 0;
+    for (const Case& test_case : cases) {
+      const DecayFigures fig = decay_run(bench, test_case.name, decay_exp, test_case.dw);
+      checker.expect(fig.v0 > 0.9 * kFs && fig.v0 < kFs, "%s: the decay starts near full scale (%.1f)", test_case.name,
+                     fig.v0);
+      checker.expect(fig.worst_env <= 1.0, "%s: |v_k| within 1 LSB of the %s envelope (%.3f)", test_case.name,
+                     decay_exp ? "exp(-a k)" : "|E|^k", fig.worst_env);
+      checker.expect(fig.end < 0.01 * fig.v0, "%s: the field really decays", test_case.name);
+      if (decay_exp) {
+        checker.expect(fig.worst_phase_ratio <= 1.0, "%s: phase step within the bound of 6.7 (%.3f of it)",
+                       test_case.name, fig.worst_phase_ratio);
+      } else if (test_case.dw == 0) {
+        // The first-order gap of 6.4 is a property of that form: |v_0|·a/(2e) near k = 1/a.
+        const double a = kTeslaWHalfT / kEScale;
+        const double analytic = fig.v0 * a / (2.0 * std::exp(1.0));
+        std::printf("MEASURED first_order_gap_property analytic_lsb=%.3f measured_lsb=%.3f at_k=%d\n", analytic,
+                    fig.gap, fig.gap_at);
+        checker.expect(std::fabs(fig.gap - analytic) <= 1.0, "first-order gap %.3f equals |v_0|·a/(2e) = %.3f",
+                       fig.gap, analytic);
+      }
+      worst_env = std::max(worst_env, fig.worst_env);
+      worst_ratio = std::max(worst_ratio, fig.worst_phase_ratio);
+    }
+    if (decay_exp) {
+      std::printf("MEASURED emu_exact_decay_worst_vs_exp_lsb=%.3f (target <= 1)\n", worst_env);
+      std::printf("MEASURED emu_exact_phase_step_err_over_bound=%.3f (target <= 1)\n", worst_ratio);
+    } else {
+      std::printf("MEASURED emu_first_decay_worst_vs_abs_e_pow_k_lsb=%.3f (target <= 1)\n", worst_env);
+    }
+    checker.expect(st.samples > static_cast<long>(cases.size()) * kMaxSamples, "every decay sample ran");
+    return checker.finish(std::to_string(st.samples) + " samples, " + std::to_string(cases.size()) + " decays");
+  }
 
   std::vector<PulseSpec> pulses;
-  pulses.push_back(tesla_set());
-  for (int number = 0; number < 22; ++number) pulses.push_back(random_set(rng, number));
+  pulses.push_back(tesla_set(false));
+  pulses.push_back(tesla_set(true));
+  for (int number = 0; number < 22; ++number) pulses.push_back(random_set(rng, number, (number & 1) == 1));
+  pulses.push_back(constant_set(false, 0, "const_first_d0"));
+  pulses.push_back(constant_set(false, -kDetune300Hz, "const_first_m300hz"));
+  pulses.push_back(constant_set(true, kDetune300Hz, "const_exact_p300hz"));
+  pulses.push_back(constant_set(true, 0, "const_exact_d0"));
+  pulses.push_back(constant_set(true, kEMin, "const_exact_dmin"));
+  pulses.push_back(constant_set(true, kEMax, "const_exact_dmax"));
   if (!trace) {
     // Bit-true mode only: saturation, a pulse repeated back to back, resets in operation.
-    for (int number = 0; number < 3; ++number) pulses.push_back(saturating_set(number));
-    PulseSpec again = tesla_set();
-    again.name = "tesla_again";
+    for (int number = 0; number < 5; ++number) pulses.push_back(saturating_set(number));
+    pulses.push_back(negation_set());
+    PulseSpec again = tesla_set(true);
+    again.name = "tesla_exact_again";
     again.between = 0;
-    again.decay_check = false;
     pulses.push_back(again);
-    PulseSpec cut = random_set(rng, 100);
+    PulseSpec cut = random_set(rng, 100, true);
     cut.name = "reset_mid_flattop";
     cut.reset_at = static_cast<int>(cut.desc.fill_len + cut.desc.flat_len / 2);
     pulses.push_back(cut);
-    pulses.push_back(random_set(rng, 101));
-    PulseSpec cut_fill = saturating_set(0);
+    pulses.push_back(random_set(rng, 101, false));
+    PulseSpec cut_fill = saturating_set(3);
     cut_fill.name = "reset_in_saturation";
     cut_fill.reset_at = 100;
     pulses.push_back(cut_fill);
-    pulses.push_back(tesla_set());
+    pulses.push_back(tesla_set(false));
     pulses.back().name = "tesla_after_reset";
     pulses.back().decay_check = false;
-    // Last, so every pulse before it sees the same inputs as without it.
-    pulses.push_back(host_rule_decay_set());
   }
   for (PulseSpec& spec : pulses) {
     if (trace) spec.between = 0;  // back to back, as the trace format has no gap samples
-    harness.run_pulse(spec, rng);
+    bench.run_pulse(spec, rng);
   }
   if (trace) std::fclose(trace);
 
-  const Stats& st = harness.stats_;
   std::printf("MEASURED emu_update_cycles=%d (target <= %d)\n", st.max_update, kTargetUpdate);
-  std::printf("MEASURED emu_samples=%ld pulses=%ld firsts=%ld beam_samples=%ld state_sat_samples=%ld out_sat_samples=%ld resets=%ld update_min=%d\n",
-              st.samples, st.pulses, st.firsts, st.beam_samples, st.state_sat, st.out_sat, st.resets, st.min_update);
-  const char* envelope_target = kEnvelopeChecks ? "(target <= 1)" : "(not checked at this STATE_W)";
-  std::printf("MEASURED tesla_decay_vs_exp_lsb=%.3f model_decay_vs_exp_lsb=%.3f tesla_decay_vs_geometric_lsb=%.3f points=%ld %s\n",
-              st.decay_vs_exp_lsb, st.model_decay_vs_exp_lsb, st.decay_vs_geometric_lsb, st.decay_points,
-              envelope_target);
+  std::printf("MEASURED emu_samples=%ld pulses=%ld exact_pulses=%ld firsts=%ld beam_samples=%ld state_sat_samples=%ld "
+              "out_sat_samples=%ld neg_only_out_sat=%ld resets=%ld update_min=%d\n",
+              st.samples, st.pulses, st.exact_pulses, st.firsts, st.beam_samples, st.state_sat, st.out_sat,
+              st.neg_only_out_sat, st.resets, st.min_update);
+  std::printf("MEASURED tesla_first_decay_vs_abs_e_pow_k_lsb=%.3f gap_to_exp_lsb=%.3f points=%ld %s\n",
+              st.decay_vs_geometric_lsb, st.decay_vs_exp_lsb, st.decay_points,
+              kEnvelopeChecks ? "(target <= 1 against |E|^k)" : "(not checked at this STATE_W)");
+  const bool covered = st.pulses >= 30 && st.exact_pulses >= 16 && st.beam_samples > 100 &&
+                       (trace || (st.state_sat > 10 && st.out_sat > 10 && st.neg_only_out_sat >= 3 && st.resets >= 3));
+  checker.expect(covered, "coverage goals: pulses, exact pulses, beam, state and output saturation, IF negation clip, resets");
+  checker.expect(st.max_update > 0 && st.max_update <= kTargetUpdate, "update ends within %d cycles (%d)", kTargetUpdate,
+                 st.max_update);
   if (!trace) {
-    std::printf("MEASURED host_rule_decay_vs_exp_lsb=%.3f %s model=%.3f w_half_t=%lld v0=%.1f last=%.1f points=%ld\n",
-                st.host_rule_vs_exp_lsb, envelope_target, st.model_host_rule_vs_exp_lsb,
-                (long long)host_rule_decay_set().desc.w_half_t, st.host_rule_v0_lsb, st.host_rule_last_lsb,
-                st.host_rule_points);
+    checker.expect(st.decay_points > 100, "the TESLA decay ran");
+    if (kEnvelopeChecks)
+      checker.expect(st.decay_vs_geometric_lsb <= 1.0, "first-order TESLA decay within 1 LSB of |E|^k (%.3f)",
+                     st.decay_vs_geometric_lsb);
   }
-  // The host-rule decay must start near 0.8 FS and really decay, or the check
-  // would be vacuous.
-  const bool host_rule_real = st.host_rule_points == 5000 && st.host_rule_v0_lsb > 0.75 * kFs &&
-                              st.host_rule_v0_lsb < 0.85 * kFs && st.host_rule_last_lsb < 0.01 * st.host_rule_v0_lsb;
-  const bool host_rule_ok = trace || (host_rule_real && (!kEnvelopeChecks || st.host_rule_vs_exp_lsb <= 1.0));
-  const bool covered = st.pulses >= 21 && st.beam_samples > 100 && (trace || (st.state_sat > 10 && st.resets >= 3));
-  const bool update_ok = st.max_update > 0 && st.max_update <= kTargetUpdate;
-  // The envelope check belongs to the bit-true run; the trace run leaves the
-  // comparison with double precision to the dp check.
-  const bool exp_ok = !require_exp || st.decay_vs_exp_lsb <= 1.0;
-  const bool decay_ok =
-      trace || (st.decay_points > 100 && (!kEnvelopeChecks || (exp_ok && st.decay_vs_geometric_lsb <= 1.0)));
-  const bool pass = harness.fails_ == 0 && covered && update_ok && decay_ok && host_rule_ok;
-  std::printf("RESULT %s %s: %ld checks, %ld samples in %ld pulses, update %d cycles, %ld failures%s%s%s%s\n",
-              pass ? "PASS" : "FAIL", run_name, harness.checks_, st.samples, st.pulses, st.max_update, harness.fails_,
-              covered ? "" : ", coverage goals missed", update_ok ? "" : ", update time above target",
-              decay_ok ? "" : ", decay envelope beyond 1 LSB",
-              host_rule_ok ? "" : ", host-rule decay beyond 1 LSB of exp(-w_half*kT)");
-  kudu_cov::write();
-  return pass ? 0 : 1;
+  return checker.finish(std::to_string(st.samples) + " samples in " + std::to_string(st.pulses) + " pulses, update " +
+                        std::to_string(st.max_update) + " cycles");
 }
