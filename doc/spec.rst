@@ -1253,7 +1253,7 @@ run                            what it shows
                                external drive
 ``top_lengths``                1 sample to 4,096 in total, zero-length phases; the full-length
                                pulse at SAMPLE_DIV = 500
-``top_rewrites``               240 pulses, descriptor rewritten at random times
+``top_rewrites``               260 pulses, descriptor rewritten at random times
 ``top_stall``                  read stalls; underrun on the last flattop sample
 ``top_errors``                 every row of the error table, interlock timing
 ``top_saturation``             GAIN ±250 closed loop

@@ -35,6 +35,15 @@ module kudu_gl_reset_tb;
   logic                                                busy;
   logic               [                           3:0] phase;
   logic               [ $bits(kudu_pkg::status_t)-1:0] status_bits;
+  logic                                                mon_valid;
+  logic signed        [                     DataW-1:0] mon_u_i;
+  logic signed        [                     DataW-1:0] mon_u_q;
+  logic signed        [                     DataW-1:0] mon_v_i;
+  logic signed        [                     DataW-1:0] mon_v_q;
+  logic               [                          15:0] mon_index;
+  logic               [                           1:0] mon_phase;
+  logic                                                mon_first;
+  logic                                                mon_last;
 
   kudu_pkg::axi_req_t                                  axi_req;
   kudu_pkg::status_t                                   status;
@@ -64,13 +73,27 @@ module kudu_gl_reset_tb;
       .irq_ack_i    (irq_ack),
       .busy_o       (busy),
       .phase_o      (phase),
-      .status_o     (status_bits)
+      .status_o     (status_bits),
+      .mon_valid_o  (mon_valid),
+      .mon_u_i_o    (mon_u_i),
+      .mon_u_q_o    (mon_u_q),
+      .mon_v_i_o    (mon_v_i),
+      .mon_v_q_o    (mon_v_q),
+      .mon_index_o  (mon_index),
+      .mon_phase_o  (mon_phase),
+      .mon_first_o  (mon_first),
+      .mon_last_o   (mon_last)
   );
 
   // Control outputs, in one vector so that a single X test covers them all. X is tested with
   // the reduction XOR: Icarus's $isunknown misreports some concatenations as unknown.
-  logic [7+4+$bits(kudu_pkg::status_t)-1:0] control;
+  logic [7+4+$bits(kudu_pkg::status_t)+5+16-1:0] control;
   assign control = {
+    mon_valid,
+    mon_first,
+    mon_last,
+    mon_phase,
+    mon_index,
     irq,
     busy,
     dac_update,
@@ -113,6 +136,7 @@ module kudu_gl_reset_tb;
     check(busy === 1'b0, "busy_o not low after reset");
     check(phase === kudu_pkg::PhIdle, $sformatf("phase_o %0d, not idle", phase));
     check(irq === 1'b0, "irq_o not low after reset");
+    check(mon_valid === 1'b0, "mon_valid_o not low after reset");
     check(axi_req.aw_valid === 1'b0 && axi_req.w_valid === 1'b0 && axi_req.ar_valid === 1'b0,
           "an AXI valid is not low after reset");
     check(axi_req.b_ready === 1'b1 && axi_req.r_ready === 1'b1, "BREADY or RREADY not high");
