@@ -293,7 +293,9 @@ bit    flag             set when
 
 Flags are sticky within a pulse. After an abort only rd_err and wr_err (by
 responses that drain) and trig_ignored with its count can still be added;
-``sat_count`` includes the sample whose DAC load came before the abort. ``abort_index`` is zero unless
+``sat_count`` includes the sample whose DAC load came before the abort;
+``emu_sat_count`` and the emulator flags likewise include that sample's
+emulator update, which ends after the abort. ``abort_index`` is zero unless
 aborted is set. The statistics of 6.8 (emu_sat_count, both emulator flags and
 both peaks) are zero for a pulse that never ran a sample. ``status_o`` holds
 the record of the last pulse together with ``written`` (the record was written
@@ -881,8 +883,12 @@ done            irq set on entry; status_o       next cycle: idle
   that is 5 cycles including the synchronizer (measured as
   ``interlock_to_zero_cycles`` by ``top_errors``).
 - An abort during the fetch lets the burst finish; the fetch then strobes its
-  done once with an empty result and the shadow unchanged, and the drain waits
-  for that strobe.
+  done once with an empty result, and the drain waits for that strobe. Beats
+  after the abort are not written, so the shadow (the decode of the beat
+  buffer) does not move after the abort: it holds the words that landed
+  before it.
+- A cause seen in the load cycle itself (the pre-tick before sample 0)
+  cancels the load: the old active set stays, as for any abort before it.
 - The shadow is loaded at every completed fetch, rejected ones included, so a
   status record carries the tag actually read (0 for addr_err, and for a late
   start before any fetch completed).
@@ -981,8 +987,9 @@ With n_tab = fill_len + flat_len and n_all = n_tab + decay_len:
 - INCR bursts only, AxSIZE = 3 (8 bytes), all write strobes set, ID 0 in both
   directions, AxLOCK = 0, AxQOS = 0, AxCACHE and AxPROT from ``cfg_i``.
 - Table and capture bursts are at most BURST_LEN beats and never cross a 4 KB
-  boundary. The descriptor is the one exception to BURST_LEN: it is always one
-  16-beat burst (128 bytes, aligned, so it never crosses 4 KB either).
+  boundary. The descriptor and the status record are the exceptions to
+  BURST_LEN: always one 16-beat and one 4-beat burst, each aligned to its size,
+  so neither crosses 4 KB either.
 - Responses come in order per direction; R beats are steered by an in-order
   queue recording which client and stream each burst belongs to.
 - RREADY and BREADY are always high. A read burst is issued only when its
@@ -1156,7 +1163,10 @@ Control
     read port (prefix rd_, no tag)
     out done_o, result_o (fetch_result_t)
     in  load_active_i                                    copy shadow to active
-    out shadow_o (desc_t), active_o (desc_t)
+    out shadow_o (desc_t), active_o (desc_t)            shadow_o is desc_decode of the beat buffer:
+                                                         it moves only while beats of a live fetch
+                                                         land, and holds from done_o to the next
+                                                         start_i
 
   kudu_prefetch #(AXI_AW, DATA_W, BURST_LEN)
     in  start_i, sp_base_i[32], gain_base_i[32], ff_base_i[32], n_entries_i[16],

@@ -65,8 +65,8 @@ module kudu_axi_master #(
   localparam int unsigned TagW = 2;
   localparam int unsigned WordBytes = AXI_DW / 8;
   localparam logic [2:0] AxSizeWord = 3'($clog2(WordBytes));
-  localparam int unsigned PageBytes = kudu_pkg::PageBytes;
-  localparam int unsigned PageOffW = $clog2(PageBytes);
+  // The status record goes out as one burst of all its words whatever BURST_LEN.
+  localparam int unsigned StatusWords = kudu_pkg::StatusWords;
 
   typedef enum logic {
     PortDesc = 1'b0,
@@ -427,10 +427,13 @@ module kudu_axi_master #(
     end
   end
 
-  // Bytes from the burst's start to the end of its last beat, within a page.
-  function automatic int unsigned burst_end(input logic [PageOffW-1:0] page_offset,
-                                            input logic [LenW-1:0] len);
-    return int'(page_offset) + (int'(len) + 1) * WordBytes;
+  // A burst of len + 1 beats from addr stays within its 4 KB page (the
+  // package's one page-end function; a narrower address is zero-extended).
+  function automatic logic burst_in_page(input logic [AXI_AW-1:0] addr, input logic [LenW-1:0] len);
+    logic [31:0] addr_word;
+    addr_word = '0;
+    addr_word[AXI_AW-1:0] = addr;
+    return 32'(len) < 32'(kudu_pkg::page_beats_left(addr_word));
   endfunction
 
   // AXI: a valid request or data beat holds, unchanged, until its handshake.
@@ -458,19 +461,20 @@ module kudu_axi_master #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     grant_desc |-> 32'(desc_req_len_i) < kudu_pkg::DescWords);
   a_rd_4k :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_accept |-> burst_end(
-      grant_desc ? desc_req_addr_i[PageOffW-1:0] : pf_req_addr_i[PageOffW-1:0], rd_new_entry.len
-  ) <= PageBytes);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_accept |-> burst_in_page(
+      grant_desc ? desc_req_addr_i : pf_req_addr_i, rd_new_entry.len
+  ));
   a_rd_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_accept |-> (grant_desc ? desc_req_addr_i[2:0] : pf_req_addr_i[2:0]) == 3'b000);
+  // Capture bursts keep BURST_LEN; the status record is one burst of its words.
   a_wr_len :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wr_accept |-> 32'(wr_req_len_i) < BURST_LEN);
+    wr_accept |-> 32'(wr_req_len_i) < BURST_LEN || 32'(wr_req_len_i) == StatusWords - 1);
   a_wr_4k :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_accept |-> burst_end(
-      wr_req_addr_i[PageOffW-1:0], wr_req_len_i
-  ) <= PageBytes);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_accept |-> burst_in_page(
+      wr_req_addr_i, wr_req_len_i
+  ));
   a_wr_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     wr_accept |-> wr_req_addr_i[2:0] == 3'b000);

@@ -58,12 +58,13 @@ module kudu_capture #(
   localparam int unsigned LaneW = kudu_pkg::LaneW;
   localparam int unsigned WordW = 64;
   localparam int unsigned EntryW = 4 * DATA_W;
-  localparam int unsigned WordBytes = kudu_pkg::WordBytes;
-  localparam int unsigned WordShift = $clog2(WordBytes);
-  localparam int unsigned PageOffW = $clog2(kudu_pkg::PageBytes);
-  localparam int unsigned PageBeatW = PageOffW - WordShift + 1;
-  localparam logic [PageBeatW-1:0] PageBeats = PageBeatW'(1 << (PageOffW - WordShift));
-  localparam logic [SlotW-1:0] StatusBeats = SlotW'(kudu_pkg::StatusWords);
+  localparam int unsigned WordShift = $clog2(kudu_pkg::WordBytes);
+  localparam int unsigned PageBeatW = kudu_pkg::PageBeatsW;
+  // The status record is one burst of all its words, whatever BURST_LEN: it is
+  // aligned to its own size, so it never crosses a 4 KB page.
+  localparam int unsigned StatusWords = kudu_pkg::StatusWords;
+  localparam int unsigned StatusWordW = $clog2(StatusWords);
+  localparam logic [SlotW-1:0] StatusBeats = SlotW'(StatusWords);
   localparam int unsigned MaxOutstanding = kudu_pkg::MaxOutstanding;
   localparam int unsigned OutW = $clog2(MaxOutstanding + 1);
   localparam int unsigned CountW = kudu_pkg::LenW;
@@ -140,6 +141,15 @@ module kudu_capture #(
   logic                                  cap_resp;
   logic                                  free_burst;
 
+  // Beats to the 4 KB page end by the package's one page-end function; an
+  // address narrower than 32 bits is zero-extended for it.
+  function automatic logic [PageBeatW-1:0] beats_to_page_end(input logic [AXI_AW-1:0] addr);
+    logic [31:0] addr_word;
+    addr_word = '0;
+    addr_word[AXI_AW-1:0] = addr;
+    return kudu_pkg::page_beats_left(addr_word);
+  endfunction
+
   assign blocked = abort_i || aborted_q;
 
   // ---------------------------------------------------------------------------
@@ -171,8 +181,8 @@ module kudu_capture #(
   // the u nor the v burst crosses a 4 KB page. Issuing as soon as one sample
   // waits keeps the FIFO nearly empty, so it rides out the longest write stall;
   // at 1 % bus load the short steady-state bursts cost nothing.
-  assign u_page_left = PageBeats - PageBeatW'(ucap_addr_q[PageOffW-1:WordShift]);
-  assign v_page_left = PageBeats - PageBeatW'(vcap_addr_q[PageOffW-1:WordShift]);
+  assign u_page_left = beats_to_page_end(ucap_addr_q);
+  assign v_page_left = beats_to_page_end(vcap_addr_q);
 
   always_comb begin
     full_burst = CapBurstBeats;
@@ -220,7 +230,8 @@ module kudu_capture #(
         next_word = {LaneW'(signed'(beat_entry.v_im)), LaneW'(signed'(beat_entry.v_re))};
       end
       default: begin
-        next_word = (beats_loaded_q == '0) ? stat_rec_q[0+:WordW] : stat_rec_q[WordW+:WordW];
+        // Status record word w sits at bits [64*w +: 64].
+        next_word = stat_rec_q[WordW*beats_loaded_q[StatusWordW-1:0]+:WordW];
       end
     endcase
   end
@@ -458,11 +469,6 @@ module kudu_capture #(
   c_cap_status_write :
   cover property (@(posedge clk_i) disable iff (!rst_ni) start_status);
 
-  function automatic int unsigned burst_end(input logic [PageOffW-1:0] page_offset,
-                                            input logic [7:0] len);
-    return int'(page_offset) + (int'(len) + 1) * WordBytes;
-  endfunction
-
   a_count_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= SlotsAll);
   a_pointers_match_count :
@@ -490,11 +496,17 @@ module kudu_capture #(
   ));
   a_req_len :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    req_valid_q |-> 32'(req_len_q) < BURST_LEN);
+    req_valid_q |-> (state_q == WsReqStat) ? (32'(req_len_q) == StatusWords - 1) :
+      (32'(req_len_q) < BURST_LEN));
   a_req_4k :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_q |-> burst_end(
-      req_addr_q[PageOffW-1:0], req_len_q
-  ) <= 4096);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_q |-> 32'(req_len_q) < 32'(beats_to_page_end(
+      req_addr_q
+  )));
+  // The status write takes the record's words in order, one per beat.
+  a_status_beats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    load_beat && state_q == WsDataStat |-> 32'(beats_loaded_q) < StatusWords);
   // Every beat of a capture burst is already in the FIFO when its AW goes out.
   a_data_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

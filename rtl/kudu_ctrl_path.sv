@@ -1,6 +1,7 @@
 // Per-sample controller: y = C·x, e = SP - y, w = GAIN·e + FF, u' = D·w + u0,
 // with rounding and saturation of the specification. One shared complex multiplier
-// is used three times per sample on a fixed schedule; latency tick to DAC is LCtrl.
+// is used three times per sample on a fixed schedule that counts from the ADC
+// capture; the table entry is taken at the tick. Capture to DAC is LCtrl cycles.
 module kudu_ctrl_path #(
     parameter int unsigned DATA_W = 18
 ) (
@@ -11,6 +12,7 @@ module kudu_ctrl_path #(
     input  logic                                rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  logic                                tick_i,
+    input  logic                                capture_i,
     input  logic                                tab_pop_i,
     input  logic signed            [DATA_W-1:0] tab_sp_re_i,
     input  logic signed            [DATA_W-1:0] tab_sp_im_i,
@@ -57,7 +59,7 @@ module kudu_ctrl_path #(
   localparam int unsigned OffSumW = CalW + 1;  // z + u0
 
   // ---------------------------------------------------------------------------
-  // Schedule, in cycles after tick_i. Each use of the multiplier has an operand
+  // Schedule, in cycles after capture_i. Each use of the multiplier has an operand
   // register stage so the operand select never sits in front of a partial product.
   //   2  operands C, x          (detector output arrives)
   //   3  multiply C·x           (3 cycles)
@@ -85,7 +87,7 @@ module kudu_ctrl_path #(
   localparam int unsigned StLoad = StZ + 1;
   localparam int unsigned LCtrl = StLoad + 1;
 
-  // One bit per stage: bit k is set k cycles after the tick of the sample in flight.
+  // One bit per stage: bit k is set k cycles after the capture of the sample in flight.
   logic                   [    LCtrl:1] sched_q;
   logic                                 busy;
 
@@ -171,7 +173,7 @@ module kudu_ctrl_path #(
     if (!rst_ni) begin
       sched_q <= '0;
     end else begin
-      sched_q <= {sched_q[LCtrl-1:1], tick_i};
+      sched_q <= {sched_q[LCtrl-1:1], capture_i};
     end
   end
 
@@ -470,14 +472,35 @@ module kudu_ctrl_path #(
   c_force_zero_at_load :
   cover property (@(posedge clk_i) disable iff (!rst_ni) force_zero_i && sched_q[StLoad] && role_i.drive_en);
 
-  // Latency invariant: every tick gives exactly one DAC update LCtrl cycles later.
+  // Latency invariant: every capture gives exactly one DAC update LCtrl cycles later.
   a_latency_fixed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tick_i |-> ##LCtrl dac_update_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) capture_i |-> ##LCtrl dac_update_o);
   // An 18-deep history of one bit costs nothing worth noting in simulation.
   /* verilator lint_off TICKCOUNT */
-  a_update_only_after_tick :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dac_update_o |-> $past(tick_i, LCtrl));
+  a_update_only_after_capture :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dac_update_o |-> $past(capture_i, LCtrl));
   /* verilator lint_on TICKCOUNT */
+  // The capture follows its tick within the maximum ADC delay, before the next
+  // tick, so the table entry taken at the tick belongs to the captured sample.
+  localparam int unsigned SinceW = $clog2(kudu_pkg::AdcDelayMax + 2);
+  localparam logic [SinceW-1:0] SinceMax = SinceW'(kudu_pkg::AdcDelayMax + 1);
+  // Cycles since the last tick, held at SinceMax when none came recently.
+  logic [SinceW-1:0] since_tick_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_tick_q <= SinceMax;
+    end else if (tick_i) begin
+      since_tick_q <= SinceW'(1);
+    end else if (since_tick_q != SinceMax) begin
+      since_tick_q <= since_tick_q + SinceW'(1);
+    end
+  end
+  a_capture_after_tick :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    capture_i |-> tick_i || since_tick_q != SinceMax);
+  // The table entry register is rewritten at a tick: no sample may be in flight.
+  a_tick_not_while_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tick_i |-> !busy);
   a_pre_update_before_update :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pre_update_o |=> dac_update_o);
   a_exact_roundings_never_clip :
@@ -485,7 +508,7 @@ module kudu_ctrl_path #(
     prod_valid |-> !(cal_flag_re || cal_flag_im || gain_flag_re || gain_flag_im));
   // The multiplier schedule serves one sample at a time.
   a_no_start_while_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tick_i |-> !busy);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) capture_i |-> !busy);
   // The settings are read at several stages of one sample, so they must hold
   // still while it is in flight (the active set loads only at a pre-tick).
   logic [6*DATA_W+1:0] settings;

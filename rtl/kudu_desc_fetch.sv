@@ -1,7 +1,9 @@
-// Descriptor fetch: one 16-beat INCR read of the pulse descriptor, tag check
-// with re-fetch, field validation, and the shadow and active register sets.
-// After abort_i the outstanding burst is still taken whole and done_o strobes
-// once the unit is idle again, with an all-clear result and the shadow unchanged.
+// Descriptor fetch: one 16-beat INCR read of the pulse descriptor into the beat
+// buffer, tag check with re-fetch, field validation, and the active register
+// set. The shadow set is the decode of the beat buffer, so the descriptor is
+// held twice: raw in the buffer and decoded in the active set. After abort_i
+// the outstanding burst is still taken whole, without writing the buffer, and
+// done_o strobes once the unit is idle again, with an all-clear result.
 module kudu_desc_fetch #(
     parameter int unsigned AXI_AW      = 32,
     parameter int unsigned MAX_SAMPLES = 4096
@@ -73,21 +75,28 @@ module kudu_desc_fetch #(
   logic          [ ValCntW-1:0] val_cnt_q;
   logic                         done_q;
   fetch_result_t                result_q;
-  desc_t                        shadow_q;
   desc_t                        active_q;
 
   // ---------------------------------------------------------------------------
-  // Beat buffer: the raw words of the burst in flight. A register set, not a
-  // RAM: the decoder and the tag check read every word at once.
+  // Beat buffer: the raw words of the last burst. A register set, not a RAM:
+  // the decoder and the tag check read every word at once. Its decode is the
+  // shadow set: it changes only while beats land, and holds from done_o until
+  // the next start_i. Only the beats of a live fetch are written: those of an
+  // aborted fetch are dropped, so the buffer moves only in the fetch phase.
   // ---------------------------------------------------------------------------
   logic          [        63:0] beat_buf_q    [DescWords];
   desc_raw_t                    raw_words;
   desc_t                        staged;
+  logic                         abort_seen;
+  logic                         beat_write;
+
+  assign abort_seen = aborted_q || abort_i;
+  assign beat_write = rd_beat_valid_i && (state_q == FsBeats) && !abort_seen;
 
   // Datapath register, qualified by the state machine: read only once the
   // burst is complete.
   always_ff @(posedge clk_i) begin
-    if (rd_beat_valid_i) begin
+    if (beat_write) begin
       beat_buf_q[beat_idx_q] <= rd_beat_data_i;
     end
   end
@@ -167,9 +176,6 @@ module kudu_desc_fetch #(
   // ---------------------------------------------------------------------------
   // Fetch state machine
   // ---------------------------------------------------------------------------
-  logic abort_seen;
-  assign abort_seen = aborted_q || abort_i;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q       <= FsIdle;
@@ -182,7 +188,6 @@ module kudu_desc_fetch #(
       val_cnt_q     <= '0;
       done_q        <= 1'b0;
       result_q      <= '0;
-      shadow_q      <= '0;
     end else begin
       done_q <= 1'b0;
       if (state_q != FsIdle && abort_i) begin
@@ -228,7 +233,6 @@ module kudu_desc_fetch #(
             done_q           <= 1'b1;
             result_q         <= '0;
             result_q.bus_err <= 1'b1;
-            shadow_q         <= staged;
           end else if (!tags_equal && refetch_cnt_q != RefetchMax) begin
             // A host rewrite overlapped the read: read again at once.
             state_q       <= FsRequest;
@@ -240,7 +244,6 @@ module kudu_desc_fetch #(
             done_q        <= 1'b1;
             result_q      <= '0;
             result_q.torn <= 1'b1;
-            shadow_q      <= staged;
           end else begin
             state_q   <= FsValidate;
             val_cnt_q <= '0;
@@ -255,7 +258,6 @@ module kudu_desc_fetch #(
             state_q  <= FsIdle;
             done_q   <= 1'b1;
             result_q <= checked_result;
-            shadow_q <= staged;
           end else begin
             val_cnt_q <= val_cnt_q + 1'b1;
           end
@@ -272,7 +274,7 @@ module kudu_desc_fetch #(
     if (!rst_ni) begin
       active_q <= '0;
     end else if (load_active_i) begin
-      active_q <= shadow_q;
+      active_q <= staged;
     end
   end
 
@@ -281,7 +283,7 @@ module kudu_desc_fetch #(
   assign rd_req_len_o   = DescLen;
   assign done_o         = done_q;
   assign result_o       = result_q;
-  assign shadow_o       = shadow_q;
+  assign shadow_o       = staged;
   assign active_o       = active_q;
 
   // ---------------------------------------------------------------------------
@@ -321,10 +323,27 @@ module kudu_desc_fetch #(
   a_torn_after_refetches :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     done_o && result_o.torn |-> refetch_cnt_q == RefetchMax);
-  // The shadow changes only with done_o: it is stable from acceptance until
-  // the next start, and the active set changes only on load_active_i.
-  a_shadow_only_at_done :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(shadow_q) |-> done_o);
+  // The shadow moves only while the beats of a live fetch land: it is stable
+  // from done_o until the next start, and the active set changes only on
+  // load_active_i.
+  a_shadow_only_in_beats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
+      shadow_o
+  ) |-> $past(
+      state_q == FsBeats && !abort_seen
+  ));
+  logic fetch_open_q;  // from start_i to done_o
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_open_q <= 1'b0;
+    end else if (start_i) begin
+      fetch_open_q <= 1'b1;
+    end else if (done_o) begin
+      fetch_open_q <= 1'b0;
+    end
+  end
+  a_shadow_stable_after_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !fetch_open_q |-> $stable(shadow_o));
   a_active_only_at_load :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
       active_q
@@ -378,10 +397,11 @@ module kudu_desc_fetch #(
   // Formal properties
   // One expression each, as the formal flow takes them. Registered shadows
   // stand in for $past: reads issued since the fetch began, and the last
-  // cycle's active set, shadow set and load strobe.
+  // cycle's active set, shadow set, load strobe and buffer write.
   localparam int unsigned FReadsMax = DescRefetches + 1;
   logic  [2:0] f_reads_q;
   logic        f_load_d1_q;
+  logic        f_write_d1_q;
   desc_t       f_active_d1_q;
   desc_t       f_shadow_d1_q;
 
@@ -389,6 +409,9 @@ module kudu_desc_fetch #(
     if (!rst_ni) begin
       f_reads_q     <= '0;
       f_load_d1_q   <= 1'b0;
+      // The beat buffer is unreset: the first cycle out of reset has no
+      // earlier shadow to compare with, so it counts as a write.
+      f_write_d1_q  <= 1'b1;
       f_active_d1_q <= '0;
       f_shadow_d1_q <= '0;
     end else begin
@@ -398,8 +421,9 @@ module kudu_desc_fetch #(
         f_reads_q <= f_reads_q + 1'b1;
       end
       f_load_d1_q   <= load_active_i;
+      f_write_d1_q  <= beat_write;
       f_active_d1_q <= active_q;
-      f_shadow_d1_q <= shadow_q;
+      f_shadow_d1_q <= staged;
     end
   end
 
@@ -409,12 +433,14 @@ module kudu_desc_fetch #(
   f_torn_after_all_reads :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(done_o && result_o.torn) || (32'(f_reads_q) == FReadsMax));
-  // The active set changes only on load_active_i, the shadow only with done_o.
+  // The active set changes only on load_active_i, the shadow only by a beat
+  // of a live fetch.
   f_active_only_at_load :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     f_load_d1_q || (active_q == f_active_d1_q));
-  f_shadow_only_at_done :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o || (shadow_q == f_shadow_d1_q));
+  f_shadow_only_in_beats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    f_write_d1_q || (staged == f_shadow_d1_q));
   f_done_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !done_o || (state_q == FsIdle));
   // Invariants for the inductive step, proved with the rest.

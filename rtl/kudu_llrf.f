@@ -9,7 +9,9 @@ rtl/kudu_sample_timer.sv
 rtl/kudu_iq_detector.sv
 rtl/kudu_ctrl_path.sv
 rtl/kudu_detuning.sv
+rtl/kudu_pole.sv
 rtl/kudu_emulator.sv
+rtl/kudu_monitor.sv
 rtl/kudu_axi_master.sv
 rtl/kudu_desc_fetch.sv
 rtl/kudu_prefetch.sv

@@ -15,29 +15,42 @@ module kudu_llrf
     parameter type         axi_req_t   = kudu_pkg::axi_req_t,
     parameter type         axi_rsp_t   = kudu_pkg::axi_rsp_t
 ) (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  cfg_t                     cfg_i,
-    input  logic                     trig_i,
-    input  logic                     interlock_i,
-    output logic                     adc_strobe_o,
-    input  logic signed [DATA_W-1:0] adc_data_i,
-    output logic                     dac_update_o,
-    output logic signed [DATA_W-1:0] dac_i_o,
-    output logic signed [DATA_W-1:0] dac_q_o,
-    input  logic signed [DATA_W-1:0] ext_drive_i_i,
-    input  logic signed [DATA_W-1:0] ext_drive_q_i,
-    output logic signed [DATA_W-1:0] emu_if_o,
-    output logic                     emu_v_valid_o,
-    output logic signed [DATA_W-1:0] emu_v_i_o,
-    output logic signed [DATA_W-1:0] emu_v_q_o,
-    output axi_req_t                 axi_req_o,
-    input  axi_rsp_t                 axi_rsp_i,
-    output logic                     irq_o,
-    input  logic                     irq_ack_i,
-    output logic                     busy_o,
-    output phase_e                   phase_o,
-    output status_t                  status_o
+    input  logic                         clk_i,
+    // The assertions' disable iff samples the reset on the clock; the design
+    // itself uses it only as an asynchronous reset.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                         rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  cfg_t                         cfg_i,
+    input  logic                         trig_i,
+    input  logic                         interlock_i,
+    output logic                         adc_strobe_o,
+    input  logic signed [    DATA_W-1:0] adc_data_i,
+    output logic                         dac_update_o,
+    output logic signed [    DATA_W-1:0] dac_i_o,
+    output logic signed [    DATA_W-1:0] dac_q_o,
+    input  logic signed [    DATA_W-1:0] ext_drive_i_i,
+    input  logic signed [    DATA_W-1:0] ext_drive_q_i,
+    output logic signed [    DATA_W-1:0] emu_if_o,
+    output logic                         emu_v_valid_o,
+    output logic signed [    DATA_W-1:0] emu_v_i_o,
+    output logic signed [    DATA_W-1:0] emu_v_q_o,
+    output axi_req_t                     axi_req_o,
+    input  axi_rsp_t                     axi_rsp_i,
+    output logic                         irq_o,
+    input  logic                         irq_ack_i,
+    output logic                         busy_o,
+    output phase_e                       phase_o,
+    output status_t                      status_o,
+    output logic                         mon_valid_o,
+    output logic signed [    DATA_W-1:0] mon_u_i_o,
+    output logic signed [    DATA_W-1:0] mon_u_q_o,
+    output logic signed [    DATA_W-1:0] mon_v_i_o,
+    output logic signed [    DATA_W-1:0] mon_v_q_o,
+    output logic        [SampleIdxW-1:0] mon_index_o,
+    output logic        [           1:0] mon_phase_o,
+    output logic                         mon_first_o,
+    output logic                         mon_last_o
 );
 
   // ---------------------------------------------------------------------------
@@ -99,18 +112,22 @@ module kudu_llrf
   // ---------------------------------------------------------------------------
   // Sample timer
   // ---------------------------------------------------------------------------
-  logic       tick;
-  logic       pre_tick;
-  logic [1:0] if_phase;
+  logic                 tick;
+  logic                 pre_tick;
+  logic [          1:0] if_phase;
+  logic                 capture;
+  logic [AdcDelayW-1:0] adc_delay;
 
   kudu_sample_timer #(
       .SAMPLE_DIV(SAMPLE_DIV)
   ) u_timer (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .tick_o    (tick),
-      .pre_tick_o(pre_tick),
-      .if_phase_o(if_phase)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .adc_delay_i(adc_delay),
+      .tick_o     (tick),
+      .pre_tick_o (pre_tick),
+      .if_phase_o (if_phase),
+      .capture_o  (capture)
   );
 
   assign adc_strobe_o = tick;
@@ -118,52 +135,59 @@ module kudu_llrf
   // ---------------------------------------------------------------------------
   // Descriptor sets, sequencer-facing signals
   // ---------------------------------------------------------------------------
-  desc_t                      shadow;
+  desc_t                       shadow;
   // The datapath reads only its coefficient fields of the active set, and only
   // the low DATA_W bits of data-width lanes; the AXI master reads only the
   // attribute fields of the sampled configuration; the emulator and capture
   // read only the gating bits of the update role.
   /* verilator lint_off UNUSEDSIGNAL */
-  desc_t                      active;
-  cfg_t                       cfg_sampled;
-  sample_role_t               upd_role;
+  desc_t                       active;
+  cfg_t                        cfg_sampled;
+  sample_role_t                upd_role;
   /* verilator lint_on UNUSEDSIGNAL */
-  sample_role_t               role;
-  logic                       force_zero;
-  logic                       pop;
-  logic                       load_active;
-  logic                       fetch_start;
-  logic                       fetch_abort;
-  logic                       fetch_done;
-  fetch_result_t              fetch_result;
-  logic                       pf_start;
-  logic                       pf_abort;
-  logic                       pf_primed;
-  logic                       pf_entry_valid;
-  logic                       pf_rd_err;
-  logic                       cap_start;
-  logic                       cap_abort;
-  logic                       cap_overflow;
-  logic                       cap_wr_err;
-  logic                       cap_idle;
-  logic                       rd_idle;
-  logic                       wr_idle;
-  logic                       stat_req;
-  logic          [      31:0] stat_addr;
-  status_rec_t                stat_rec;
-  logic                       stat_done;
-  logic                       stat_err;
+  sample_role_t                role;
+  logic                        force_zero;
+  logic                        pop;
+  logic                        load_active;
+  logic                        fetch_start;
+  logic                        fetch_abort;
+  logic                        fetch_done;
+  fetch_result_t               fetch_result;
+  logic                        pf_start;
+  logic                        pf_abort;
+  logic                        pf_primed;
+  logic                        pf_entry_valid;
+  logic                        pf_rd_err;
+  logic                        cap_start;
+  logic                        cap_abort;
+  logic                        cap_overflow;
+  logic                        cap_wr_err;
+  logic                        cap_idle;
+  logic                        rd_idle;
+  logic                        wr_idle;
+  logic                        stat_req;
+  logic          [       31:0] stat_addr;
+  status_rec_t                 stat_rec;
+  logic                        stat_done;
+  logic                        stat_err;
+  logic                        busy;
+  logic          [PeakSqW-1:0] peak_drive_sq;
+  logic          [PeakSqW-1:0] peak_field_sq;
+  logic          [       15:0] emu_sat_count;
+  logic                        pulse_state_sat;
+  logic                        pulse_out_sat;
+  logic                        mon_idle;
 
   // ---------------------------------------------------------------------------
-  // IF mux: ADC pins or the emulator, registered at the tick
+  // IF mux: ADC pins or the emulator, registered at the capture cycle
   // ---------------------------------------------------------------------------
-  logic signed   [DATA_W-1:0] emu_if;
-  logic signed   [DATA_W-1:0] if_sample_q;
-  logic                       if_valid_q;
+  logic signed   [ DATA_W-1:0] emu_if;
+  logic signed   [ DATA_W-1:0] if_sample_q;
+  logic                        if_valid_q;
 
   // Datapath register, qualified by if_valid_q.
   always_ff @(posedge clk_i) begin
-    if (tick) begin
+    if (capture) begin
       if_sample_q <= active.det_emu ? emu_if : adc_data_i;
     end
   end
@@ -172,7 +196,7 @@ module kudu_llrf
     if (!rst_ni) begin
       if_valid_q <= 1'b0;
     end else begin
-      if_valid_q <= tick;
+      if_valid_q <= capture;
     end
   end
 
@@ -216,6 +240,7 @@ module kudu_llrf
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .tick_i       (tick),
+      .capture_i    (capture),
       .tab_pop_i    (pop),
       .tab_sp_re_i  (tab_sp_re),
       .tab_sp_im_i  (tab_sp_im),
@@ -251,9 +276,13 @@ module kudu_llrf
   assign dac_q_o      = dac_q;
 
   // ---------------------------------------------------------------------------
-  // Detuning generator and cavity emulator
+  // Detuning generator, pole unit and cavity emulator
   // ---------------------------------------------------------------------------
   logic [EFmtW-1:0] detune;
+  logic [EFmtW-1:0] detune_fill;
+  logic [EFmtW-1:0] detune_flat;
+  logic [EFmtW-1:0] coef_a;
+  logic [EFmtW-1:0] coef_b;
 
   kudu_detuning u_detuning (
       .clk_i       (clk_i),
@@ -264,7 +293,27 @@ module kudu_llrf
       .start_i     (active.detune_start),
       .fill_slope_i(active.fill_slope),
       .flat_slope_i(active.flat_slope),
-      .dw_o        (detune)
+      .dw_o        (detune),
+      .dw_fill_o   (detune_fill),
+      .dw_flat_o   (detune_flat)
+  );
+
+  kudu_pole u_pole (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .load_i      (load_active),
+      .exact_i     (active.pole_exact),
+      .w_half_t_i  (active.w_half_t),
+      .sample_i    (upd_load),
+      .active_i    (role.active),
+      .first_i     (role.first),
+      .slope_i     (role.slope),
+      .next_slope_i(role.next_slope),
+      .dw_i        (detune),
+      .dw_fill_i   (detune_fill),
+      .dw_flat_i   (detune_flat),
+      .coef_a_o    (coef_a),
+      .coef_b_o    (coef_b)
   );
 
   // The emulator sees zero drive and beam unless this sample's update role
@@ -286,32 +335,73 @@ module kudu_llrf
   end
 
   logic emu_busy;
+  logic emu_v_valid;
+  logic emu_state_sat;
+  logic emu_out_sat;
 
   kudu_emulator #(
       .DATA_W (DATA_W),
       .STATE_W(STATE_W)
   ) u_emulator (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .upd_i     (dac_update),
-      .first_i   (upd_role.first),
-      .if_phase_i(if_phase),
-      .drive_re_i(emu_drive_re),
-      .drive_im_i(emu_drive_im),
-      .beam_re_i (emu_beam_re),
-      .beam_im_i (emu_beam_im),
-      .w_half_t_i(active.w_half_t),
-      .dw_i      (detune),
-      .f_re_i    (active.f.re),
-      .f_im_i    (active.f.im),
-      .busy_o    (emu_busy),
-      .if_o      (emu_if),
-      .v_valid_o (emu_v_valid_o),
-      .v_re_o    (emu_v_i_o),
-      .v_im_o    (emu_v_q_o)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .upd_i      (dac_update),
+      .first_i    (upd_role.first),
+      .if_phase_i (if_phase),
+      .drive_re_i (emu_drive_re),
+      .drive_im_i (emu_drive_im),
+      .beam_re_i  (emu_beam_re),
+      .beam_im_i  (emu_beam_im),
+      .coef_a_i   (coef_a),
+      .coef_b_i   (coef_b),
+      .f_re_i     (active.f.re),
+      .f_im_i     (active.f.im),
+      .busy_o     (emu_busy),
+      .if_o       (emu_if),
+      .v_valid_o  (emu_v_valid),
+      .v_re_o     (emu_v_i_o),
+      .v_im_o     (emu_v_q_o),
+      .state_sat_o(emu_state_sat),
+      .out_sat_o  (emu_out_sat)
   );
 
-  assign emu_if_o = emu_if;
+  assign emu_if_o      = emu_if;
+  assign emu_v_valid_o = emu_v_valid;
+
+  // ---------------------------------------------------------------------------
+  // Monitor port and pulse statistics
+  // ---------------------------------------------------------------------------
+  kudu_monitor #(
+      .DATA_W(DATA_W)
+  ) u_monitor (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .busy_i         (busy),
+      .dac_update_i   (dac_update),
+      .upd_role_i     (upd_role),
+      .u_re_i         (dac_i),
+      .u_im_i         (dac_q),
+      .y_re_i         (field_i),
+      .y_im_i         (field_q),
+      .emu_valid_i    (emu_v_valid),
+      .emu_state_sat_i(emu_state_sat),
+      .emu_out_sat_i  (emu_out_sat),
+      .mon_valid_o    (mon_valid_o),
+      .mon_u_re_o     (mon_u_i_o),
+      .mon_u_im_o     (mon_u_q_o),
+      .mon_v_re_o     (mon_v_i_o),
+      .mon_v_im_o     (mon_v_q_o),
+      .mon_index_o    (mon_index_o),
+      .mon_phase_o    (mon_phase_o),
+      .mon_first_o    (mon_first_o),
+      .mon_last_o     (mon_last_o),
+      .peak_drive_sq_o(peak_drive_sq),
+      .peak_field_sq_o(peak_field_sq),
+      .emu_sat_count_o(emu_sat_count),
+      .emu_state_sat_o(pulse_state_sat),
+      .emu_out_sat_o  (pulse_out_sat),
+      .idle_o         (mon_idle)
+  );
 
   // ---------------------------------------------------------------------------
   // AXI4 master and its clients
@@ -536,14 +626,23 @@ module kudu_llrf
       .stat_rec_o      (stat_rec),
       .stat_done_i     (stat_done),
       .stat_err_i      (stat_err),
+      .peak_drive_sq_i (peak_drive_sq),
+      .peak_field_sq_i (peak_field_sq),
+      .emu_sat_count_i (emu_sat_count),
+      .emu_state_sat_i (pulse_state_sat),
+      .emu_out_sat_i   (pulse_out_sat),
+      .mon_idle_i      (mon_idle),
+      .adc_delay_o     (adc_delay),
       .role_o          (role),
       .force_zero_o    (force_zero),
       .phase_o         (phase_o),
-      .busy_o          (busy_o),
+      .busy_o          (busy),
       .irq_o           (irq_o),
       .status_o        (status_o),
       .irq_ack_i       (irq_ack_i)
   );
+
+  assign busy_o = busy;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -553,6 +652,60 @@ module kudu_llrf
   a_drive_zero_when_forced :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     force_zero |=> ##1 (force_zero -> (dac_i_o == '0 && dac_q_o == '0)));
+
+  // Drive only from a fill or flattop sample of an accepted, unaborted pulse:
+  // a non-zero DAC value belongs to an update whose role drives, and that role
+  // was taken in the DAC-load cycle of a fill or flattop sample.
+  a_drive_only_with_role :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (dac_i_o != '0 || dac_q_o != '0) |-> upd_role.drive_en && !$past(
+      force_zero
+  ));
+  a_drive_role_in_fill_flat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    upd_load && role.drive_en |-> role.active && (phase_o inside {PhFill, PhFlattop}));
+
+  // The active set changes only in the cycle after the load strobe.
+  a_active_only_at_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(active) |-> $past(load_active));
+
+  // The monitor shows a sample exactly for each update with an active role.
+  a_mon_valid_with_active_update :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mon_valid_o |-> $past(
+      dac_update && upd_role.active
+  ));
+  a_mon_valid_for_each_active_update :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dac_update && upd_role.active |=> mon_valid_o);
+
+  // Capture delay and strobe to DAC: the capture comes adc_delay cycles after
+  // the tick and the DAC update 18 + adc_delay, every sample.
+  localparam int unsigned LCtrlBase = 18;
+  localparam int unsigned SinceW = 6;
+  localparam logic [SinceW-1:0] SinceMax = '1;
+  logic [SinceW-1:0] since_tick_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_tick_q <= SinceMax;
+    end else if (tick) begin
+      since_tick_q <= SinceW'(1);
+    end else if (since_tick_q != SinceMax) begin
+      since_tick_q <= since_tick_q + SinceW'(1);
+    end
+  end
+  a_capture_at_delay :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    capture |-> (tick ? SinceW'(0) : since_tick_q) == SinceW'(adc_delay));
+  a_strobe_to_dac :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dac_update |-> since_tick_q == SinceW'(LCtrlBase) + SinceW'(adc_delay));
+  // The delay moves only at the active-set load, never with a capture in flight.
+  a_delay_stable_in_sample :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
+      adc_delay
+  ) |-> $past(
+      load_active && pre_tick
+  ));
 
   // The emulator never gets a new update while one runs.
   a_emu_not_overrun :

@@ -1,6 +1,7 @@
 // Table prefetch: address generation and credit-based burst issue for the SP,
 // GAIN and FF tables, R-beat steering into three lockstep 16-entry sub-FIFOs
-// that together form the prefetch FIFO (one entry = one sample's SP, GAIN, FF).
+// that together form the prefetch FIFO (one entry = one sample's SP, GAIN, FF),
+// and the staging register in front of the controller that holds the next entry.
 module kudu_prefetch #(
     parameter int unsigned AXI_AW = 32,
     parameter int unsigned DATA_W = 18,
@@ -39,7 +40,7 @@ module kudu_prefetch #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                     rd_beat_err_i,
     input  logic        [       1:0] rd_beat_tag_i,
-    // FIFO head
+    // Staging register
     input  logic                     pop_i,
     output logic                     entry_valid_o,
     output logic                     primed_o,
@@ -63,39 +64,43 @@ module kudu_prefetch #(
   localparam logic [SlotW-1:0] SlotsAll = SlotW'(Depth);
   localparam int unsigned LaneW = kudu_pkg::LaneW;
   localparam int unsigned EntryW = 2 * DATA_W;
-  localparam int unsigned WordBytes = kudu_pkg::WordBytes;
-  localparam int unsigned WordShift = $clog2(WordBytes);
-  localparam int unsigned PageOffW = $clog2(kudu_pkg::PageBytes);
-  localparam int unsigned PageBeatW = PageOffW - WordShift + 1;  // beats to a page end, 1..512
-  localparam logic [PageBeatW-1:0] PageBeats = PageBeatW'(1 << (PageOffW - WordShift));
+  localparam int unsigned WordShift = $clog2(kudu_pkg::WordBytes);
+  localparam int unsigned PageBeatW = kudu_pkg::PageBeatsW;  // beats to a page end, 1..512
   localparam logic [SlotW-1:0] MaxBurst = SlotW'(BURST_LEN);
   localparam int unsigned CountW = kudu_pkg::LenW;
 
   // ---------------------------------------------------------------------------
   // Per-stream state
   // ---------------------------------------------------------------------------
-  // reserved: slots taken by beats requested and not yet popped (in flight or
-  // landed); landed: beats written and not yet popped. A burst may be issued
-  // only into free slots, so a returning beat always has room.
-  logic               enabled_q      [NumStreams];
-  logic [ AXI_AW-1:0] next_addr_q    [NumStreams];
-  logic [ CountW-1:0] to_request_q   [NumStreams];
-  logic [  SlotW-1:0] reserved_q     [NumStreams];
-  logic [  SlotW-1:0] landed_q       [NumStreams];
-  logic [   PtrW-1:0] wr_ptr_q       [NumStreams];
-  logic [ EntryW-1:0] stream_rdata   [NumStreams];
-  logic               eligible       [NumStreams];
-  logic [  SlotW-1:0] burst_beats    [NumStreams];
-  logic               beat_lands     [NumStreams];
+  // reserved: FIFO slots taken by beats requested and not yet moved into the
+  // staging register (in flight or landed); landed: beats written and not yet
+  // moved. A burst may be issued only into free slots, so a returning beat
+  // always has room.
+  logic               enabled_q                                                       [NumStreams];
+  logic [ AXI_AW-1:0] next_addr_q                                                     [NumStreams];
+  logic [ CountW-1:0] to_request_q                                                    [NumStreams];
+  logic [  SlotW-1:0] reserved_q                                                      [NumStreams];
+  logic [  SlotW-1:0] landed_q                                                        [NumStreams];
+  logic [   PtrW-1:0] wr_ptr_q                                                        [NumStreams];
+  logic [ EntryW-1:0] stream_rdata                                                    [NumStreams];
+  logic               eligible                                                        [NumStreams];
+  logic [  SlotW-1:0] burst_beats                                                     [NumStreams];
+  logic               beat_lands                                                      [NumStreams];
   logic [ EntryW-1:0] beat_entry;
 
+  // Staging register: the entry the next fill or flattop tick takes. Datapath
+  // registers, qualified by stage_valid_q; a disabled stream stages zero.
+  logic [ EntryW-1:0] stage_q                                                         [NumStreams];
+  logic               stage_valid_q;
+
   logic [   PtrW-1:0] rd_ptr_q;
-  logic [ CountW-1:0] entries_left_q;
+  logic [ CountW-1:0] fifo_left_q;  // entries not yet moved into the staging register
   logic               started_q;
   logic               aborted_q;
   logic               blocked;
   logic               pop_accept;
-  logic               entry_valid;
+  logic               head_valid;
+  logic               stage_load;
   logic               primed;
   logic [  SlotW-1:0] prime_need;
 
@@ -115,28 +120,41 @@ module kudu_prefetch #(
   logic               req_retract;
   logic               rd_err_q;
 
+  // Beats to the 4 KB page end by the package's one page-end function; an
+  // address narrower than 32 bits is zero-extended for it.
+  function automatic logic [PageBeatW-1:0] beats_to_page_end(input logic [AXI_AW-1:0] addr);
+    logic [31:0] addr_word;
+    addr_word = '0;
+    addr_word[AXI_AW-1:0] = addr;
+    return kudu_pkg::page_beats_left(addr_word);
+  endfunction
+
   // Once aborted, no new burst until the next start; beats in flight still land.
   assign blocked = abort_i || aborted_q;
   assign req_accept = req_valid_q && rd_req_ready_i;
   assign req_retract = req_valid_q && !rd_req_ready_i && blocked;
   assign issue_load = sel_valid_q && !blocked && !start_i;
 
-  // Entry k is valid when every enabled stream has landed it; with no stream
-  // enabled every remaining entry is valid at once.
+  // The FIFO head is valid when every enabled stream has landed it; with no
+  // stream enabled every remaining entry is valid at once. Primed: the staging
+  // register full and 16 entries behind it, or every entry of the pulse.
   always_comb begin
-    entry_valid = (entries_left_q != '0);
-    primed      = started_q;
-    prime_need  = (entries_left_q >= CountW'(Depth)) ? SlotsAll : SlotW'(entries_left_q);
+    head_valid = (fifo_left_q != '0);
+    primed     = started_q && (stage_valid_q || (fifo_left_q == '0));
+    prime_need = (fifo_left_q >= CountW'(Depth)) ? SlotsAll : SlotW'(fifo_left_q);
     for (int s = 0; s < NumStreams; s++) begin
       if (enabled_q[s]) begin
-        entry_valid = entry_valid && (landed_q[s] != '0);
-        primed      = primed && (landed_q[s] >= prime_need);
+        head_valid = head_valid && (landed_q[s] != '0);
+        primed     = primed && (landed_q[s] >= prime_need);
       end
     end
   end
 
-  assign pop_accept = pop_i && entry_valid;
-  assign entry_valid_o = entry_valid;
+  // At a pop the controller takes the staging register and the FIFO head moves
+  // in at once; an empty register refills as soon as the head lands.
+  assign pop_accept = pop_i && stage_valid_q;
+  assign stage_load = head_valid && (!stage_valid_q || pop_accept) && !start_i;
+  assign entry_valid_o = stage_valid_q;
   assign primed_o = primed;
 
   // Burst length per stream: as long as BURST_LEN, the free slots, the entries
@@ -147,7 +165,7 @@ module kudu_prefetch #(
       logic [PageBeatW-1:0] page_left;
       logic [SlotW-1:0] beats;
       free_slots = SlotsAll - reserved_q[s];
-      page_left = PageBeats - PageBeatW'(next_addr_q[s][PageOffW-1:WordShift]);
+      page_left = beats_to_page_end(next_addr_q[s]);
       beats = MaxBurst;
       if (free_slots < beats) begin
         beats = free_slots;
@@ -224,17 +242,18 @@ module kudu_prefetch #(
   // ---------------------------------------------------------------------------
   // Stream counters and pointers
   // ---------------------------------------------------------------------------
-  // Per-stream events of this cycle: a burst loaded, a request withdrawn, a pop.
+  // Per-stream events of this cycle: a burst loaded, a request withdrawn, the
+  // head moved into the staging register.
   logic [NumStreams-1:0] loads;
   logic [NumStreams-1:0] unloads;
-  logic [NumStreams-1:0] pops;
+  logic [NumStreams-1:0] moves;
 
   always_comb begin
     for (int s = 0; s < NumStreams; s++) begin
       beat_lands[s] = rd_beat_valid_i && (rd_beat_tag_i == StreamW'(s));
       loads[s] = issue_load && (sel_stream_q == StreamW'(s));
       unloads[s] = req_retract && (req_tag_q == StreamW'(s));
-      pops[s] = pop_accept && enabled_q[s];
+      moves[s] = stage_load && enabled_q[s];
     end
   end
 
@@ -248,10 +267,11 @@ module kudu_prefetch #(
         landed_q[s]     <= '0;
         wr_ptr_q[s]     <= '0;
       end
-      rd_ptr_q       <= '0;
-      entries_left_q <= '0;
-      started_q      <= 1'b0;
-      aborted_q      <= 1'b0;
+      rd_ptr_q      <= '0;
+      fifo_left_q   <= '0;
+      stage_valid_q <= 1'b0;
+      started_q     <= 1'b0;
+      aborted_q     <= 1'b0;
     end else if (start_i) begin
       enabled_q[StreamSp]      <= fb_en_i;
       enabled_q[StreamGain]    <= fb_en_i;
@@ -267,10 +287,11 @@ module kudu_prefetch #(
         landed_q[s]   <= '0;
         wr_ptr_q[s]   <= '0;
       end
-      rd_ptr_q       <= '0;
-      entries_left_q <= n_entries_i;
-      started_q      <= 1'b1;
-      aborted_q      <= 1'b0;
+      rd_ptr_q      <= '0;
+      fifo_left_q   <= n_entries_i;
+      stage_valid_q <= 1'b0;
+      started_q     <= 1'b1;
+      aborted_q     <= 1'b0;
     end else begin
       if (abort_i) begin
         aborted_q <= 1'b1;
@@ -280,17 +301,22 @@ module kudu_prefetch #(
           next_addr_q[s]  <= next_addr_q[s] + (AXI_AW'(sel_beats_q) << WordShift);
           to_request_q[s] <= to_request_q[s] - CountW'(sel_beats_q);
         end
-        // A retracted request never returns beats: give its slots back.
+        // A retracted request never returns beats: give its slots back. The
+        // slot of the head is free the moment it moves into the staging
+        // register, so its refill is asked for at that tick.
         reserved_q[s] <= reserved_q[s] + (loads[s] ? sel_beats_q : '0) -
-            (unloads[s] ? SlotW'(req_len_q) + SlotW'(1) : '0) - (pops[s] ? SlotW'(1) : '0);
-        landed_q[s] <= landed_q[s] + (beat_lands[s] ? SlotW'(1) : '0) - (pops[s] ? SlotW'(1) : '0);
+            (unloads[s] ? SlotW'(req_len_q) + SlotW'(1) : '0) - (moves[s] ? SlotW'(1) : '0);
+        landed_q[s] <= landed_q[s] + (beat_lands[s] ? SlotW'(1) : '0) - (moves[s] ? SlotW'(1) : '0);
         if (beat_lands[s]) begin
           wr_ptr_q[s] <= wr_ptr_q[s] + PtrW'(1);
         end
       end
-      if (pop_accept) begin
-        rd_ptr_q       <= rd_ptr_q + PtrW'(1);
-        entries_left_q <= entries_left_q - CountW'(1);
+      if (stage_load) begin
+        rd_ptr_q      <= rd_ptr_q + PtrW'(1);
+        fifo_left_q   <= fifo_left_q - CountW'(1);
+        stage_valid_q <= 1'b1;
+      end else if (pop_accept) begin
+        stage_valid_q <= 1'b0;
       end
     end
   end
@@ -306,7 +332,8 @@ module kudu_prefetch #(
   assign rd_err_o   = rd_err_q;
 
   // ---------------------------------------------------------------------------
-  // Storage: one 16 x 2*DATA_W sub-FIFO per stream, read at the shared head
+  // Storage: one 16 x 2*DATA_W sub-FIFO per stream, read at the shared head,
+  // and the staging register behind it
   // ---------------------------------------------------------------------------
   // Only the low DATA_W bits of each 32-bit lane are kept (the specification's
   // table format); the lane's upper bits are ignored on read.
@@ -324,15 +351,20 @@ module kudu_prefetch #(
         .raddr_i(rd_ptr_q),
         .rdata_o(stream_rdata[g])
     );
+
+    always_ff @(posedge clk_i) begin
+      if (stage_load) begin
+        stage_q[g] <= enabled_q[g] ? stream_rdata[g] : '0;
+      end
+    end
   end
 
-  // A disabled stream reads as zero.
-  assign sp_re_o   = enabled_q[StreamSp] ? stream_rdata[StreamSp][0+:DATA_W] : '0;
-  assign sp_im_o   = enabled_q[StreamSp] ? stream_rdata[StreamSp][DATA_W+:DATA_W] : '0;
-  assign gain_re_o = enabled_q[StreamGain] ? stream_rdata[StreamGain][0+:DATA_W] : '0;
-  assign gain_im_o = enabled_q[StreamGain] ? stream_rdata[StreamGain][DATA_W+:DATA_W] : '0;
-  assign ff_re_o   = enabled_q[StreamFf] ? stream_rdata[StreamFf][0+:DATA_W] : '0;
-  assign ff_im_o   = enabled_q[StreamFf] ? stream_rdata[StreamFf][DATA_W+:DATA_W] : '0;
+  assign sp_re_o   = stage_q[StreamSp][0+:DATA_W];
+  assign sp_im_o   = stage_q[StreamSp][DATA_W+:DATA_W];
+  assign gain_re_o = stage_q[StreamGain][0+:DATA_W];
+  assign gain_im_o = stage_q[StreamGain][DATA_W+:DATA_W];
+  assign ff_re_o   = stage_q[StreamFf][0+:DATA_W];
+  assign ff_im_o   = stage_q[StreamFf][DATA_W+:DATA_W];
 
   // ---------------------------------------------------------------------------
   // Elaboration checks
@@ -359,7 +391,6 @@ module kudu_prefetch #(
     pf_full_any = 1'b0;
     for (int s = 0; s < NumStreams; s++) begin
       logic [SlotW-1:0] other_limit;
-      logic [PageBeatW-1:0] page_left;
       other_limit = MaxBurst;
       if (SlotsAll - reserved_q[s] < other_limit) begin
         other_limit = SlotsAll - reserved_q[s];
@@ -367,8 +398,7 @@ module kudu_prefetch #(
       if (to_request_q[s] < CountW'(other_limit)) begin
         other_limit = SlotW'(to_request_q[s]);
       end
-      page_left = PageBeats - PageBeatW'(next_addr_q[s][PageOffW-1:WordShift]);
-      pf_page_cut[s] = page_left < PageBeatW'(other_limit);
+      pf_page_cut[s] = beats_to_page_end(next_addr_q[s]) < PageBeatW'(other_limit);
       pf_full_any = pf_full_any || (enabled_q[s] && reserved_q[s] == SlotsAll);
     end
   end
@@ -379,12 +409,9 @@ module kudu_prefetch #(
   // An abort withdraws a request the master had not taken.
   c_pf_request_withdrawn :
   cover property (@(posedge clk_i) disable iff (!rst_ni) req_retract);
-
-  // Bytes from a burst's start to the end of its last beat, within its page.
-  function automatic int unsigned burst_end(input logic [PageOffW-1:0] page_offset,
-                                            input logic [7:0] len);
-    return int'(page_offset) + (int'(len) + 1) * WordBytes;
-  endfunction
+  // A pop that finds the FIFO empty, so the staging register refills later.
+  c_pf_stage_refill_late :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) pop_accept && !head_valid && fifo_left_q != '0);
 
   for (genvar g = 0; g < NumStreams; g++) begin : g_stream_checks
     // Credit: never more slots reserved than exist, and every landed beat was reserved.
@@ -400,6 +427,9 @@ module kudu_prefetch #(
     a_start_quiet :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       start_i |-> (landed_q[g] == reserved_q[g]));
+    // Landed entries are never more than the entries still to move.
+    a_landed_within_left :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(landed_q[g]) <= 32'(fifo_left_q));
   end
 
   a_tag_in_range :
@@ -420,21 +450,31 @@ module kudu_prefetch #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     req_valid_q |-> 32'(req_len_q) < BURST_LEN);
   a_req_4k :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_q |-> burst_end(
-      req_addr_q[PageOffW-1:0], req_len_q
-  ) <= 4096);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_q |-> 32'(req_len_q) < 32'(beats_to_page_end(
+      req_addr_q
+  )));
   a_no_issue_after_abort :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     aborted_q && !start_i && !req_valid_q |=> !req_valid_q);
-  a_entries_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) entry_valid |-> entries_left_q != '0);
+  // The staging register refills in the cycle after it empties when the head
+  // has landed, and it never skips an entry.
+  a_stage_refills :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !stage_valid_q && head_valid && !start_i |=> stage_valid_q);
+  a_stage_only_from_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_load |-> fifo_left_q != '0);
+  // Primed means the staging register holds the next entry (when there is one).
+  a_primed_staged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    primed_o && fifo_left_q != '0 |-> stage_valid_q);
 
   // Formal properties
   // Concurrent forms of the properties proved in flow/formal. The credit bound
   // is a_reserved_bounded and a_landed_within_reserved above.
   for (genvar g = 0; g < NumStreams; g++) begin : g_stream_formal
     // Landed beats sit between the read pointer and the stream's write
-    // pointer, so a landing beat never overwrites an entry not yet popped.
+    // pointer, so a landing beat never overwrites an entry not yet moved.
     a_pointer_tracks_landed :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       enabled_q[g] |-> (wr_ptr_q[g] - rd_ptr_q) == PtrW'(landed_q[g]));

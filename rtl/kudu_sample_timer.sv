@@ -1,24 +1,29 @@
 // Sample timer: one tick every SAMPLE_DIV cycles, a pre-tick the cycle before,
-// and the free-running IF phase (tick count modulo 4, never reset by a pulse).
+// the free-running IF phase (tick count modulo 4, never reset by a pulse) and
+// the ADC capture strobe, adc_delay_i cycles after each tick.
 module kudu_sample_timer #(
     parameter int unsigned SAMPLE_DIV = 500
 ) (
-    input  logic       clk_i,
+    input  logic                           clk_i,
     // The assertions' disable iff samples the reset on the clock; the design
     // itself uses it only as an asynchronous reset.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic       rst_ni,
+    input  logic                           rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    output logic       tick_o,
-    output logic       pre_tick_o,
-    output logic [1:0] if_phase_o
+    input  logic [kudu_pkg::AdcDelayW-1:0] adc_delay_i,
+    output logic                           tick_o,
+    output logic                           pre_tick_o,
+    output logic [                    1:0] if_phase_o,
+    output logic                           capture_o
 );
 
   localparam int unsigned MinSampleDiv = 128;  // controller + emulator + active-set load
   localparam int unsigned MaxSampleDiv = 65535;
   localparam int unsigned CountW = $clog2(SAMPLE_DIV);
+  localparam int unsigned DelayW = kudu_pkg::AdcDelayW;
   localparam logic [CountW-1:0] LastCount = CountW'(SAMPLE_DIV - 1);
   localparam logic [CountW-1:0] PreTickCount = CountW'(SAMPLE_DIV - 2);
+  localparam logic [DelayW-1:0] DelayMax = DelayW'(kudu_pkg::AdcDelayMax);
   // The phase register holds the phase of the latest tick; before the first tick it
   // holds the phase "before 0", so the first tick after reset shows phase 0.
   localparam logic [1:0] PhaseBeforeFirst = 2'd3;
@@ -28,10 +33,15 @@ module kudu_sample_timer #(
   logic              pre_tick_q;
   logic [       1:0] phase_q;
   logic              count_wrap;
+  logic              ticked_q;  // a tick has come since reset, this cycle's included
+  logic [DelayW-1:0] delay_eff;
 
   // Count 0 .. SAMPLE_DIV-1 from reset release; the tick flop rises on the edge
   // that wraps the count, so the first tick is the SAMPLE_DIV-th edge out of reset.
   assign count_wrap = (count_q == LastCount);
+
+  // Delays above the specification's maximum act as the maximum.
+  assign delay_eff  = (adc_delay_i > DelayMax) ? DelayMax : adc_delay_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -39,12 +49,14 @@ module kudu_sample_timer #(
       tick_q     <= 1'b0;
       pre_tick_q <= 1'b0;
       phase_q    <= PhaseBeforeFirst;
+      ticked_q   <= 1'b0;
     end else begin
       count_q    <= count_wrap ? '0 : count_q + CountW'(1);
       tick_q     <= count_wrap;
       pre_tick_q <= (count_q == PreTickCount);
       if (count_wrap) begin
-        phase_q <= phase_q + 2'd1;
+        phase_q  <= phase_q + 2'd1;
+        ticked_q <= 1'b1;
       end
     end
   end
@@ -52,6 +64,11 @@ module kudu_sample_timer #(
   assign tick_o = tick_q;
   assign pre_tick_o = pre_tick_q;
   assign if_phase_o = phase_q;
+  // The count is 0 in the tick cycle, so the capture is the cycle the count
+  // equals the delay; none before the first tick after reset. The compare uses
+  // this cycle's delay: one loaded at the pre-tick already holds at the tick,
+  // so a change of delay never gives a second capture or loses one.
+  assign capture_o = ticked_q && (count_q == CountW'(delay_eff));
 
   if (SAMPLE_DIV < MinSampleDiv || SAMPLE_DIV > MaxSampleDiv) begin : g_bad_sample_div
     $fatal(1, "kudu_sample_timer: SAMPLE_DIV must be in 128 .. 65535");
@@ -66,7 +83,13 @@ module kudu_sample_timer #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) tick_o |=> !tick_o);
   // Ticks come exactly SAMPLE_DIV cycles apart: the count restarts at each tick.
   a_tick_at_count_zero :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tick_o |-> count_q == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tick_o |-> count_q == '0 && ticked_q);
+  // The capture lies within the maximum delay after a tick, with the tick at zero.
+  a_capture_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    capture_o |-> count_q <= CountW'(DelayMax));
+  a_capture_with_tick_at_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tick_o && delay_eff == '0 |-> capture_o);
   // The phase moves only at a tick, and then by one.
   logic [1:0] phase_past_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -5,55 +5,63 @@ module kudu_sequencer #(
     parameter int unsigned AXI_AW      = 32,
     parameter int unsigned MAX_SAMPLES = 4096
 ) (
-    input  logic                           clk_i,
+    input  logic                                              clk_i,
     // The assertions' disable iff samples the reset on the clock; the design
     // itself uses it only as an asynchronous reset.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                           rst_ni,
+    input  logic                                              rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  kudu_pkg::cfg_t                 cfg_i,
-    input  logic                           trig_i,
-    input  logic                           interlock_i,
-    input  logic                           tick_i,
-    input  logic                           pre_tick_i,
-    input  logic                           upd_load_i,
-    input  logic                           dac_update_i,
-    input  logic                           sat_i,
-    output kudu_pkg::cfg_t                 cfg_o,
-    output logic                           fetch_start_o,
-    output logic                           fetch_abort_o,
-    input  logic                           fetch_done_i,
-    input  kudu_pkg::fetch_result_t        fetch_result_i,
+    input  kudu_pkg::cfg_t                                    cfg_i,
+    input  logic                                              trig_i,
+    input  logic                                              interlock_i,
+    input  logic                                              tick_i,
+    input  logic                                              pre_tick_i,
+    input  logic                                              upd_load_i,
+    input  logic                                              dac_update_i,
+    input  logic                                              sat_i,
+    output kudu_pkg::cfg_t                                    cfg_o,
+    output logic                                              fetch_start_o,
+    output logic                                              fetch_abort_o,
+    input  logic                                              fetch_done_i,
+    input  kudu_pkg::fetch_result_t                           fetch_result_i,
     // Only the lengths, capture flag, beam window, tag and status base are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  kudu_pkg::desc_t                shadow_i,
+    input  kudu_pkg::desc_t                                   shadow_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                           load_active_o,
-    output logic                           pf_start_o,
-    output logic                           pf_abort_o,
-    input  logic                           pf_primed_i,
-    input  logic                           pf_entry_valid_i,
-    output logic                           pop_o,
-    output logic                           cap_start_o,
-    output logic                           cap_abort_o,
-    input  logic                           cap_overflow_i,
-    input  logic                           cap_wr_err_i,
-    input  logic                           cap_idle_i,
-    input  logic                           rd_err_i,
-    input  logic                           rd_idle_i,
-    input  logic                           wr_idle_i,
-    output logic                           stat_req_o,
-    output logic                    [31:0] stat_addr_o,
-    output kudu_pkg::status_rec_t          stat_rec_o,
-    input  logic                           stat_done_i,
-    input  logic                           stat_err_i,
-    output kudu_pkg::sample_role_t         role_o,
-    output logic                           force_zero_o,
-    output kudu_pkg::phase_e               phase_o,
-    output logic                           busy_o,
-    output logic                           irq_o,
-    output kudu_pkg::status_t              status_o,
-    input  logic                           irq_ack_i
+    output logic                                              load_active_o,
+    output logic                                              pf_start_o,
+    output logic                                              pf_abort_o,
+    input  logic                                              pf_primed_i,
+    input  logic                                              pf_entry_valid_i,
+    output logic                                              pop_o,
+    output logic                                              cap_start_o,
+    output logic                                              cap_abort_o,
+    input  logic                                              cap_overflow_i,
+    input  logic                                              cap_wr_err_i,
+    input  logic                                              cap_idle_i,
+    input  logic                                              rd_err_i,
+    input  logic                                              rd_idle_i,
+    input  logic                                              wr_idle_i,
+    output logic                                              stat_req_o,
+    output logic                    [                   31:0] stat_addr_o,
+    output kudu_pkg::status_rec_t                             stat_rec_o,
+    input  logic                                              stat_done_i,
+    input  logic                                              stat_err_i,
+    // Pulse statistics from the monitor, frozen into the record at the drain's end
+    input  logic                    [  kudu_pkg::PeakSqW-1:0] peak_drive_sq_i,
+    input  logic                    [  kudu_pkg::PeakSqW-1:0] peak_field_sq_i,
+    input  logic                    [                   15:0] emu_sat_count_i,
+    input  logic                                              emu_state_sat_i,
+    input  logic                                              emu_out_sat_i,
+    input  logic                                              mon_idle_i,
+    output logic                    [kudu_pkg::AdcDelayW-1:0] adc_delay_o,
+    output kudu_pkg::sample_role_t                            role_o,
+    output logic                                              force_zero_o,
+    output kudu_pkg::phase_e                                  phase_o,
+    output logic                                              busy_o,
+    output logic                                              irq_o,
+    output kudu_pkg::status_t                                 status_o,
+    input  logic                                              irq_ack_i
 );
 
   import kudu_pkg::*;
@@ -66,6 +74,8 @@ module kudu_sequencer #(
   end
 
   localparam int unsigned DescAlignBits = $clog2(DescBytes);
+  localparam int unsigned SeqFlagW = SfSaturated + 1;  // flags the sequencer itself keeps
+  localparam logic [AdcDelayW-1:0] AdcDelayClamp = AdcDelayW'(AdcDelayMax);
   localparam int unsigned CountW = 16;  // saturating status counters
   localparam logic [CountW-1:0] CountMax = '1;
   // Drain waits at least this many cycles, so that the units have seen the
@@ -125,7 +135,7 @@ module kudu_sequencer #(
   sample_role_t                  role_q;
   logic                          abort_d1_q;
   logic                          force_zero_q;
-  logic         [          15:0] flags_q;
+  logic         [  SeqFlagW-1:0] flags_q;
   logic         [SampleIdxW-1:0] abort_index_q;
   logic         [    CountW-1:0] sat_count_q;
   logic         [    CountW-1:0] ignored_q;
@@ -139,6 +149,7 @@ module kudu_sequencer #(
   status_rec_t                   rec_q;
   status_t                       status_q;
   logic                          irq_q;
+  logic         [ AdcDelayW-1:0] adc_delay_q;
 
   // ---------------------------------------------------------------------------
   // Events of this cycle
@@ -167,7 +178,7 @@ module kudu_sequencer #(
   logic                          flat_after;
   logic                          decay_after;
   sample_kind_e                  kind_after;
-  logic         [          15:0] flags_d;
+  logic         [  SeqFlagW-1:0] flags_d;
   logic         [    CountW-1:0] sat_count_d;
   logic         [    CountW-1:0] ignored_d;
   status_rec_t                   rec_d;
@@ -233,7 +244,9 @@ module kudu_sequencer #(
     kind_after  = kind_of(fill_after, flat_after, decay_after);
   end
 
-  assign units_idle  = rd_idle_i && wr_idle_i && cap_idle_i && !fetch_pending_q;
+  // The monitor is idle once no square or emulator result of a pulse sample
+  // is on its way, so the statistics frozen at the drain's end are complete.
+  assign units_idle  = rd_idle_i && wr_idle_i && cap_idle_i && mon_idle_i && !fetch_pending_q;
   assign drain_exit  = (phase_q == PhDrain) && (settle_q == '0) && units_idle && quiet_q;
   assign status_exit = (phase_q == PhStatus) && (!stat_pending_q || stat_done_i);
 
@@ -277,14 +290,21 @@ module kudu_sequencer #(
     flags_d[SfSaturated] = (sat_count_d != '0);
   end
 
+  // The emulator flags and the statistics are the monitor's, sticky per pulse
+  // and cleared when busy_o rises, so a pulse that never ran a sample has zero.
   always_comb begin
-    rec_d               = '0;
-    rec_d.tag           = tag_q;
-    rec_d.pulse_count   = pulse_count_q;
-    rec_d.flags         = flags_d;
-    rec_d.abort_index   = flags_d[SfAborted] ? abort_index_q : '0;
-    rec_d.sat_count     = sat_count_d;
-    rec_d.ignored_trigs = ignored_d;
+    rec_d                      = '0;
+    rec_d.tag                  = tag_q;
+    rec_d.pulse_count          = pulse_count_q;
+    rec_d.flags[SeqFlagW-1:0]  = flags_d;
+    rec_d.flags[SfEmuStateSat] = emu_state_sat_i;
+    rec_d.flags[SfEmuOutSat]   = emu_out_sat_i;
+    rec_d.abort_index          = flags_d[SfAborted] ? abort_index_q : '0;
+    rec_d.sat_count            = sat_count_d;
+    rec_d.ignored_trigs        = ignored_d;
+    rec_d.emu_sat_count        = emu_sat_count_i;
+    rec_d.peak_drive_sq        = peak_drive_sq_i;
+    rec_d.peak_field_sq        = peak_field_sq_i;
   end
 
   // ---------------------------------------------------------------------------
@@ -475,6 +495,7 @@ module kudu_sequencer #(
       role_q       <= '0;
       abort_d1_q   <= 1'b0;
       force_zero_q <= 1'b1;  // drive held off until the first pulse starts
+      adc_delay_q  <= '0;
     end else begin
       abort_d1_q <= abort_now || (pulse_trigger && !desc_addr_bad && pre_tick_i &&
                                   delay_eff == 16'd1);
@@ -494,6 +515,11 @@ module kudu_sequencer #(
         run_q     <= 1'b1;
         pop_arm_q <= (next_kind_q == KindFill) || (next_kind_q == KindFlat);
       end
+      // The capture delay moves with the active set: no capture strobe is in
+      // flight at the pre-tick, so no sample is taken twice or lost.
+      if (load_active_o) begin
+        adc_delay_q <= (cfg_q.adc_delay > AdcDelayClamp) ? AdcDelayClamp : cfg_q.adc_delay;
+      end
       if (upd_load_i && sample_phase) begin
         cur_loaded_q <= 1'b1;
       end
@@ -506,6 +532,12 @@ module kudu_sequencer #(
         role_q.slope    <= abort_now ? SlopeNone :
                            (next_kind_q == KindFill) ? SlopeFill :
                            (next_kind_q == KindFlat) ? SlopeFlat : SlopeNone;
+        // Look-ahead for the pole unit: the slope the next sample will have,
+        // none for a decay sample or past the end.
+        role_q.last <= !abort_now && (kind_after == KindEnd);
+        role_q.next_slope <= abort_now ? SlopeNone :
+                             (kind_after == KindFill) ? SlopeFill :
+                             (kind_after == KindFlat) ? SlopeFlat : SlopeNone;
         role_q.drive_en <= !abort_now && ((next_kind_q == KindFill) || (next_kind_q == KindFlat));
         role_q.capture <= !abort_now && cap_en_q;
         role_q.beam <= !abort_now && next_beam_q;
@@ -527,12 +559,14 @@ module kudu_sequencer #(
       end else if (abort_now) begin
         // Aborted: nothing more drives, captures or sees beam. After a normal
         // end the last sample's role holds until the next tick, like any other.
-        role_q.active   <= 1'b0;
-        role_q.first    <= 1'b0;
-        role_q.slope    <= SlopeNone;
-        role_q.drive_en <= 1'b0;
-        role_q.capture  <= 1'b0;
-        role_q.beam     <= 1'b0;
+        role_q.active     <= 1'b0;
+        role_q.first      <= 1'b0;
+        role_q.last       <= 1'b0;
+        role_q.slope      <= SlopeNone;
+        role_q.next_slope <= SlopeNone;
+        role_q.drive_en   <= 1'b0;
+        role_q.capture    <= 1'b0;
+        role_q.beam       <= 1'b0;
       end
       if (abort_now) begin
         run_q     <= 1'b0;
@@ -562,6 +596,7 @@ module kudu_sequencer #(
   assign stat_req_o    = stat_req_q;
   assign stat_addr_o   = stat_addr_q;
   assign stat_rec_o    = rec_q;
+  assign adc_delay_o   = adc_delay_q;
   assign role_o        = role_q;
   assign force_zero_o  = force_zero_q;
   assign phase_o       = phase_q;
@@ -722,11 +757,14 @@ module kudu_sequencer #(
     stat_req_o |-> phase_q == PhStatus && stat_pending_q);
   a_stat_req_one_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stat_req_o |=> !stat_req_o);
-  // The accepted descriptor stays put while the pulse runs.
+  // The accepted descriptor stays put while the pulse runs: it moves only with
+  // the beats of a fetch, which land in the fetch phase.
   a_shadow_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
       shadow_i
-  ) |-> phase_q == PhFetch);
+  ) |-> $past(
+      phase_q
+  ) == PhFetch);
   // The active set loads only at the pre-tick before sample 0.
   a_load_at_pre_tick :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -734,8 +772,34 @@ module kudu_sequencer #(
   // Abort: role cleared in the next cycle, drive forced in the one after.
   a_abort_clears_role :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    abort_now |=> !role_q.active && !role_q.first && role_q.slope == SlopeNone &&
-    !role_q.drive_en && !role_q.capture && !role_q.beam);
+    abort_now |=> !role_q.active && !role_q.first && !role_q.last && role_q.slope == SlopeNone &&
+    role_q.next_slope == SlopeNone && !role_q.drive_en && !role_q.capture && !role_q.beam);
+  // The look-ahead fields come only with an active role, and the last sample
+  // has no next slope.
+  a_look_ahead_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (role_q.last || role_q.next_slope != SlopeNone) |-> role_q.active);
+  a_last_no_next_slope :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    role_q.last |-> role_q.next_slope == SlopeNone);
+  // The slope of a sample is the next_slope its predecessor announced.
+  a_next_slope_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      sample_start
+  ) && role_q.active && !role_q.first && $past(
+      role_q.active
+  ) |-> role_q.slope == $past(
+      role_q.next_slope
+  ));
+  // The capture delay changes only at the active-set load and stays in range.
+  a_adc_delay_at_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
+      adc_delay_o
+  ) |-> $past(
+      load_active_o
+  ));
+  a_adc_delay_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) adc_delay_o <= AdcDelayClamp);
   a_abort_forces_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) abort_now |-> ##2 force_zero_o);
   // Interlock in a run phase: drive disabled at once, forced to zero next.
