@@ -32,7 +32,7 @@ PNR_GL_JOBS ?= 4
 PNR_GL_BIN = $(PNR_OUT)/gl/Vkudu_tb_top_gl
 PNR_GL_VFLAGS := --cc --exe --build --assert --no-timing --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --timescale 1ns/1ps \
-  --prefix Vkudu_tb_top --top-module kudu_tb_top_gl \
+  --prefix Vkudu_tb_top --top-module kudu_tb_top +define+KUDU_GATE_LEVEL \
   -CFLAGS "-std=c++17 -I$(CURDIR)/tb/model -I$(CURDIR)/tb/top -I$(CURDIR)/tb/coverage" \
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -j $(PNR_GL_JOBS)
 PNR_GL_CPP := tb/top/harness.cpp tb/top/axi_mem.cpp tb/top/host.cpp tb/top/scoreboard.cpp \
@@ -79,12 +79,12 @@ pnr-gl: pnr-gl-harness pnr-gl-reset
 $(PNR_NETLIST):
 	@echo "pnr: no netlist $@: the layout has not finished"; exit 1
 
-$(PNR_GL_BIN): $(PNR_NETLIST) flow/pnr/kudu_tb_top_gl.sv flow/pnr/kudu_gl_flops.v rtl/kudu_pkg.sv \
+$(PNR_GL_BIN): $(PNR_NETLIST) tb/top/kudu_tb_top.sv flow/pnr/kudu_gl_flops.v rtl/kudu_pkg.sv \
     $(PNR_GL_CPP) \
     $(wildcard tb/model/*.h tb/top/*.h tb/coverage/*.h)
 	@mkdir -p $(PNR_OUT)/gl
 	$(VERILATOR) $(PNR_GL_VFLAGS) -Mdir $(PNR_OUT)/gl -o Vkudu_tb_top_gl rtl/kudu_pkg.sv \
-	  flow/pnr/kudu_tb_top_gl.sv $(PNR_NETLIST) $(PNR_CELLS_VERILATOR) $(abspath $(PNR_GL_CPP)) \
+	  tb/top/kudu_tb_top.sv $(PNR_NETLIST) $(PNR_CELLS_VERILATOR) $(abspath $(PNR_GL_CPP)) \
 	  > $(PNR_OUT)/gl_build.log 2>&1 || { tail -n 40 $(PNR_OUT)/gl_build.log; exit 1; }
 
 # One top-level case on gates: the closed loop, checked sample for sample against the model.

@@ -185,7 +185,7 @@ void AxiMem::match_writes(uint64_t cycle) {
     }
     // A slave answering SLVERR drops the data: the buffer keeps what it had.
     if (!burst.error) poke(addr, beat.data);
-    events_.push_back({AxiEvent::WBeat, cycle, addr, burst.len, 0, beat.last});
+    events_.push_back({AxiEvent::WBeat, beat.cycle, addr, burst.len, 0, beat.last, beat.data});
     ++burst.beats;
     if (burst.beats == burst.len + 1) {
       const uint32_t resp = burst.error ? kRespSlvErr : kRespOkay;
@@ -246,7 +246,8 @@ void AxiMem::observe(uint64_t cycle, const AxiMasterOut& master, bool in_reset) 
   if (r_hs) {
     ReadBurst& burst = rd_q_.front();
     const uint64_t addr = burst.addr + 8ull * burst.beat;
-    events_.push_back({AxiEvent::RBeat, cycle, addr, burst.len, out_.r_resp, out_.r_last});
+    events_.push_back({AxiEvent::RBeat, cycle, addr, burst.len, out_.r_resp, out_.r_last,
+                       out_.r_data});
     if (hold_addrs_.count(addr) != 0) ++hold_returned_;
     ++burst.beat;
     if (out_.r_last) rd_q_.pop_front();
@@ -287,7 +288,7 @@ void AxiMem::observe(uint64_t cycle, const AxiMasterOut& master, bool in_reset) 
   }
   if (w_hs) {
     if (master.w_strb != 0xff) fail(cycle, "write strobes not all set");
-    w_pending_.push_back({master.w_data, master.w_last});
+    w_pending_.push_back({master.w_data, master.w_last, cycle});
     // W ahead of its AW is legal AXI; it is matched when the AW arrives.
     if (w_pending_.size() > 64) fail(cycle, "W beats far ahead of any AW");
   }

@@ -64,6 +64,7 @@ struct AxiEvent {
   uint32_t len;    // AxLEN of the burst
   uint32_t resp;   // R and B
   bool last;
+  uint64_t data = 0;  // R and W beats: the word on the bus
 };
 
 class AxiMem {
@@ -150,6 +151,7 @@ class AxiMem {
   struct WBeat {
     uint64_t data;
     bool last;
+    uint64_t cycle;  // of its handshake
   };
 
   void fail(uint64_t cycle, const std::string& what);

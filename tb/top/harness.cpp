@@ -1,6 +1,7 @@
-// Top-level harness of kudu-llrf: clocks kudu_tb_top against the AXI4 memory
-// model and the host model, checks every pulse against the bit-true model, and
-// measures the specification's targets. Each run is one case.
+// Top-level harness of kudu-llrf: clocks kudu_tb_top against the AXI4 memory model, the host
+// model, an ADC model with the configured pipeline delay and an external cavity, runs the pulse
+// program of one case file (tests/cases/<case>.case), checks every pulse against the bit-true
+// model and measures the specification's targets.
 #include <verilated.h>
 
 #include "coverage_write.h"
@@ -11,11 +12,13 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <fstream>
 #include <functional>
 #include <map>
 #include <memory>
 #include <random>
 #include <set>
+#include <sstream>
 #include <stdexcept>
 #include <string>
 #include <vector>
@@ -34,6 +37,7 @@ using kudu_tb::AxiMasterOut;
 using kudu_tb::AxiMem;
 using kudu_tb::AxiSlaveOut;
 using kudu_tb::Host;
+using kudu_tb::MonObs;
 using kudu_tb::Pulse;
 using kudu_tb::PulseExpect;
 using kudu_tb::Scoreboard;
@@ -49,12 +53,12 @@ constexpr uint64_t kMemBytes = 8ull << 20;
 constexpr int kTrigHighCycles = 6;
 constexpr int kBusyRiseLimit = 12;           // trigger to busy_o: synchronizer plus edge
 constexpr int kMaxStrobeToDac = 32;          // specification target
-constexpr int kInterlockZeroLimit = 2 + 4;   // two synchronizer flops, then at most 4 cycles
-constexpr int kBusErrZeroLimit = 8;          // "0 at once" after an error response
 constexpr int kIrqAfterStatusLimit = 8;      // status B response to irq_o
 constexpr int kCyclesPerUs = 500;            // 500 MHz clock
-constexpr int64_t kTeslaWHalfT = 23423913;   // omega_half*T = 1.3635e-3 in E format
+constexpr int kSeenToZero = 3;               // abort seen in c: DAC zero at c + 3 (8.1)
+constexpr int kMaxAdcDelay = 14;
 constexpr double kTwoPi = 6.283185307179586;
+constexpr double kSampleT = 1e-6;            // case files give frequencies at T = 1 us
 
 int64_t sext(uint64_t raw, int width) {
   const uint64_t mask = (uint64_t{1} << width) - 1;
@@ -70,16 +74,182 @@ int64_t clamp_bits(double value, int width) {
 }
 // Number formats of specification section 6.
 int64_t q_data(double value) { return clamp_bits(value * std::ldexp(1.0, kDataW - 1), kDataW); }
-int64_t q_cal(double value) { return clamp_bits(value * std::ldexp(1.0, kDataW - 3), kDataW); }
 int64_t q_gain(double value) { return clamp_bits(value * std::ldexp(1.0, kDataW - 9), kDataW); }
 int64_t e_fmt(double value) { return clamp_bits(value * std::ldexp(1.0, 34), 32); }
 int64_t slope_fmt(double value) { return clamp_bits(value * std::ldexp(1.0, 46), 32); }
 Cplx c_data(std::complex<double> value) { return {q_data(value.real()), q_data(value.imag())}; }
-Cplx c_cal(std::complex<double> value) { return {q_cal(value.real()), q_cal(value.imag())}; }
-Cplx c_efmt(std::complex<double> value) { return {e_fmt(value.real()), e_fmt(value.imag())}; }
 
 struct CaseFailed : std::runtime_error {
   using std::runtime_error::runtime_error;
+};
+
+// ---------------------------------------------------------------------------
+// Case files. The format is described in tests/cases/README.
+// ---------------------------------------------------------------------------
+struct Command {
+  std::string name;
+  std::map<std::string, std::string> args;
+  std::string where;  // file:line
+};
+
+std::vector<Command> read_case(const std::string& dir, const std::string& file, int depth = 0) {
+  if (depth > 8) throw CaseFailed("include nesting too deep at " + file);
+  std::ifstream in(dir + "/" + file);
+  if (!in) throw CaseFailed("cannot read case file " + dir + "/" + file);
+  std::vector<Command> commands;
+  std::string line;
+  int number = 0;
+  while (std::getline(in, line)) {
+    ++number;
+    const size_t hash = line.find('#');
+    if (hash != std::string::npos) line = line.substr(0, hash);
+    std::istringstream words(line);
+    Command command;
+    command.where = file + ":" + std::to_string(number);
+    if (!(words >> command.name)) continue;
+    std::string word;
+    std::vector<std::string> plain;
+    while (words >> word) {
+      const size_t equal = word.find('=');
+      if (equal == std::string::npos || equal == 0) {
+        plain.push_back(word);
+        continue;
+      }
+      command.args[word.substr(0, equal)] = word.substr(equal + 1);
+    }
+    if (command.name == "include") {
+      if (plain.size() != 1 || !command.args.empty()) {
+        throw CaseFailed(command.where + ": include takes one file name");
+      }
+      const std::string name = plain[0].find('.') == std::string::npos ? plain[0] + ".params"
+                                                                        : plain[0];
+      for (Command& inner : read_case(dir, name, depth + 1)) commands.push_back(inner);
+      continue;
+    }
+    if (!plain.empty()) throw CaseFailed(command.where + ": '" + plain[0] + "' is not key=value");
+    commands.push_back(command);
+  }
+  return commands;
+}
+
+// Typed access to a command's keys (over the case's defaults); every key must be used.
+class Args {
+ public:
+  Args(const std::map<std::string, std::string>& defaults, const Command& command)
+      : values_(defaults), where_(command.where) {
+    for (const auto& entry : command.args) {
+      values_[entry.first] = entry.second;
+      own_.insert(entry.first);
+    }
+  }
+  const std::string& where() const { return where_; }
+  bool has(const std::string& key) const { return values_.count(key) != 0; }
+  void set(const std::string& key, const std::string& value) {
+    values_[key] = value;
+    own_.insert(key);
+  }
+  std::string str(const std::string& key, const std::string& fallback) {
+    used_.insert(key);
+    const auto found = values_.find(key);
+    return found == values_.end() ? fallback : found->second;
+  }
+  int64_t integer(const std::string& key, int64_t fallback) {
+    const std::string text = str(key, "");
+    if (text.empty()) return fallback;
+    try {
+      size_t used = 0;
+      const long long value = std::stoll(text, &used, 0);
+      if (used != text.size()) throw std::invalid_argument(text);
+      return value;
+    } catch (const std::exception&) {
+      throw CaseFailed(where_ + ": " + key + "=" + text + " is not an integer");
+    }
+  }
+  double real(const std::string& key, double fallback) {
+    const std::string text = str(key, "");
+    if (text.empty()) return fallback;
+    return parse_real(key, text);
+  }
+  bool flag(const std::string& key, bool fallback) { return integer(key, fallback ? 1 : 0) != 0; }
+  // A number in a fixed-point format of 2^frac per unit: a real, or an integer LSB count
+  // written with an L suffix.
+  int64_t fixed(const std::string& key, int frac, int width, int64_t fallback) {
+    const std::string text = str(key, "");
+    if (text.empty()) return fallback;
+    return parse_fixed(key, text, frac, width);
+  }
+  // A complex number, "re,im" or "magnitude@phase" (radians), each part as in fixed().
+  Cplx cplx(const std::string& key, int frac, int width, const Cplx& fallback) {
+    const std::string text = str(key, "");
+    if (text.empty()) return fallback;
+    const size_t at = text.find('@');
+    if (at != std::string::npos) {
+      const double magnitude = parse_real(key, text.substr(0, at));
+      const double phase = parse_real(key, text.substr(at + 1));
+      const std::complex<double> value = std::polar(magnitude, phase);
+      return {clamp_bits(value.real() * std::ldexp(1.0, frac), width),
+              clamp_bits(value.imag() * std::ldexp(1.0, frac), width)};
+    }
+    const size_t comma = text.find(',');
+    if (comma == std::string::npos) throw CaseFailed(where_ + ": " + key + " is not complex");
+    return {parse_fixed(key, text.substr(0, comma), frac, width),
+            parse_fixed(key, text.substr(comma + 1), frac, width)};
+  }
+  std::complex<double> cplx_real(const std::string& key, std::complex<double> fallback) {
+    const std::string text = str(key, "");
+    if (text.empty()) return fallback;
+    const size_t at = text.find('@');
+    if (at != std::string::npos) {
+      return std::polar(parse_real(key, text.substr(0, at)), parse_real(key, text.substr(at + 1)));
+    }
+    const size_t comma = text.find(',');
+    if (comma == std::string::npos) throw CaseFailed(where_ + ": " + key + " is not complex");
+    return {parse_real(key, text.substr(0, comma)), parse_real(key, text.substr(comma + 1))};
+  }
+  std::vector<std::string> list(const std::string& key) {
+    std::vector<std::string> items;
+    std::string text = str(key, "");
+    size_t start = 0;
+    while (start < text.size()) {
+      const size_t end = std::min(text.find(',', start), text.size());
+      if (end > start) items.push_back(text.substr(start, end - start));
+      start = end + 1;
+    }
+    return items;
+  }
+  // Keys read by a copy (a builtin's pulses) count as read here too.
+  void absorb(const Args& other) { used_.insert(other.used_.begin(), other.used_.end()); }
+  const std::set<std::string>& used() const { return used_; }
+  // Keys the command line itself gave that nothing read: a typo or a key of another command.
+  void check_used() const {
+    for (const std::string& key : own_) {
+      if (used_.count(key) == 0) throw CaseFailed(where_ + ": unknown key '" + key + "'");
+    }
+  }
+
+ private:
+  double parse_real(const std::string& key, const std::string& text) const {
+    try {
+      size_t used = 0;
+      const double value = std::stod(text, &used);
+      if (used != text.size()) throw std::invalid_argument(text);
+      return value;
+    } catch (const std::exception&) {
+      throw CaseFailed(where_ + ": " + key + "=" + text + " is not a number");
+    }
+  }
+  int64_t parse_fixed(const std::string& key, const std::string& text, int frac, int width) const {
+    if (!text.empty() && text.back() == 'L') {
+      const double raw = parse_real(key, text.substr(0, text.size() - 1));
+      return clamp_bits(raw, width);
+    }
+    return clamp_bits(parse_real(key, text) * std::ldexp(1.0, frac), width);
+  }
+
+  std::map<std::string, std::string> values_;
+  std::set<std::string> own_;
+  std::set<std::string> used_;
+  std::string where_;
 };
 
 // Capture buffers and status slot of one pulse layout.
@@ -94,6 +264,49 @@ struct Tables {
   uint32_t entries = 0;
 };
 
+// A point in time of a pulse: "s<k>" the tick of sample k, "s<k>+<n>" n cycles after it,
+// "s<k>+mid" the middle of sample k, "t+<n>" n cycles after the trigger.
+uint64_t parse_when(const std::string& text, const Pulse& pulse, int div, const std::string& where) {
+  try {
+    if (text.rfind("t+", 0) == 0) return pulse.trig_cycle + std::stoull(text.substr(2));
+    if (text.empty() || text[0] != 's') throw std::invalid_argument(text);
+    size_t used = 0;
+    const long long sample = std::stoll(text.substr(1), &used);
+    const std::string rest = text.substr(1 + used);
+    int64_t offset = 0;
+    if (rest == "+mid") {
+      offset = div / 2;
+    } else if (!rest.empty()) {
+      offset = std::stoll(rest);
+    }
+    return static_cast<uint64_t>(static_cast<int64_t>(pulse.first_tick_cycle) +
+                                 sample * div + offset);
+  } catch (const std::exception&) {
+    throw CaseFailed(where + ": '" + text + "' is not a time (s<k>[+<n>|+mid] or t+<n>)");
+  }
+}
+
+// A duration: "<x>us" microseconds at 500 MHz, "<x>s" samples, "<x>c" or "<x>" cycles.
+uint64_t parse_duration(const std::string& text, int div, const std::string& where) {
+  try {
+    size_t used = 0;
+    const double value = std::stod(text, &used);
+    const std::string unit = text.substr(used);
+    if (unit == "us") return static_cast<uint64_t>(std::llround(value * kCyclesPerUs));
+    if (unit == "s") return static_cast<uint64_t>(std::llround(value * div));
+    if (unit == "c" || unit.empty()) return static_cast<uint64_t>(std::llround(value));
+    throw std::invalid_argument(text);
+  } catch (const std::exception&) {
+    throw CaseFailed(where + ": '" + text + "' is not a duration (<x>us, <x>s or <x>c)");
+  }
+}
+
+std::pair<std::string, std::string> split_colon(const std::string& text, const std::string& where) {
+  const size_t colon = text.rfind(':');
+  if (colon == std::string::npos) throw CaseFailed(where + ": '" + text + "' needs <a>:<b>");
+  return {text.substr(0, colon), text.substr(colon + 1)};
+}
+
 class Bench {
  public:
   Bench(VerilatedContext* ctx, uint32_t seed)
@@ -105,10 +318,11 @@ class Bench {
         mem(kMemBytes, seed * 7919u + 11u, burst_len),
         host(mem, seed * 104729u + 3u),
         sb(kudu::Config{kDataW, kStateW}, host, div),
-        rng(seed) {
-    adc_source = [](uint64_t) { return int64_t{0}; };
-    ext_source = [](uint64_t) { return Cplx{}; };
-  }
+        predictor(div, max_samples, kDataW),
+        rng(seed),
+        signal_rng(seed * 31u + 77u),
+        garbage_rng(seed * 131u + 5u),
+        cavity(kudu::Config{kDataW, kStateW}) {}
 
   static int read_param(Vkudu_tb_top* dut, int which) {
     dut->rst_ni = 0;
@@ -171,11 +385,6 @@ class Bench {
               "mid-sample");
   }
 
-  void goto_sample_mid(const Pulse& pulse, uint32_t index) {
-    const uint64_t target = pulse.first_tick_cycle + static_cast<uint64_t>(index) * div + div / 2;
-    run_until([&] { return cycle >= target; }, target + 10 - std::min(target, cycle), "sample");
-  }
-
   // ---------------------------------------------------------------------------
   // Block reset
   // ---------------------------------------------------------------------------
@@ -183,14 +392,17 @@ class Bench {
     rst_n = false;
     mem.reset();
     sb.on_block_reset();
+    predictor.cancel();
     if (running != nullptr) running->cut_by_reset = true;
     running = nullptr;
     last_ended = nullptr;
     ack_pending = false;
     irq_ack = false;
     trig = false;
-    interlock = false;
+    interlock_from = interlock_to = 0;
     seen_strobe = false;
+    active_delay = 0;
+    ticks_since_reset = 0;
     run(cycles);
     rst_n = true;
     irq_prev = false;
@@ -200,15 +412,18 @@ class Bench {
   // ---------------------------------------------------------------------------
   // Pulses
   // ---------------------------------------------------------------------------
-  Pulse& trigger(const PulseExpect& expect) {
+  Pulse& trigger(const PulseExpect& expect, const std::string& name) {
     goto_mid();
     if (running != nullptr) throw std::logic_error("trigger while a pulse runs");
     // The block samples cfg_i at this trigger; the AXI attributes must follow it.
     mem.set_attrs(cfg.rd_cache, cfg.rd_prot, cfg.wr_cache, cfg.wr_prot);
-    Pulse& pulse =
-        sb.on_trigger(cycle, last_strobe, cfg.start_delay, cfg.desc_addr, cfg.irq_en, expect);
+    Pulse& pulse = sb.on_trigger(cycle, last_strobe, cfg.start_delay, cfg.desc_addr, cfg.irq_en,
+                                 cfg.adc_delay, expect);
+    pulse.name = name;
     pulse.ar_before = mem.ar_total();
     pulse.desc_reads_before = mem.read_bursts_at(cfg.desc_addr);
+    // Spec 8.1: an address not 128-byte aligned (or beyond AXI_AW, here 32 bits) skips the pulse.
+    predictor.begin(&pulse, cfg.desc_addr % 128 != 0);
     trig = true;
     trig_off_at = cycle + kTrigHighCycles;
     running = &pulse;
@@ -216,24 +431,12 @@ class Bench {
     return pulse;
   }
 
-  // A trigger while the block is busy: ignored and counted in this pulse.
-  void trigger_ignored() {
-    goto_mid();
-    if (running == nullptr || !top->busy_o) {
-      sb.error(cycle, "case error: ignored trigger wanted but the block is idle");
-      return;
-    }
-    trig = true;
-    trig_off_at = cycle + kTrigHighCycles;
-    ++running->ignored;
-  }
-
   void wait_end(Pulse& pulse, const std::function<void()>& hook = {}) {
     const uint64_t budget = (static_cast<uint64_t>(pulse.start_delay) + max_samples + 64) * div;
     run_until(
         [&] {
           if (hook) hook();
-          return pulse.ended && cycle > pulse.end_cycle + 3;
+          return pulse.cut_by_reset || (pulse.ended && cycle > pulse.end_cycle + 3);
         },
         budget, "end of pulse " + std::to_string(pulse.id));
   }
@@ -241,16 +444,6 @@ class Bench {
   // Lets the model catch up with every pulse (the last samples complete at the next tick).
   void settle() {
     run_until([&] { return sb.all_checked(); }, 4ull * div, "model catching up");
-  }
-
-  Pulse& run_pulse(uint32_t desc_addr, const PulseExpect& expect,
-                   const std::function<void(Pulse&)>& during = {}) {
-    cfg.desc_addr = desc_addr;
-    Pulse& pulse = trigger(expect);
-    if (during) during(pulse);
-    wait_end(pulse);
-    settle();
-    return pulse;
   }
 
   // ---------------------------------------------------------------------------
@@ -265,10 +458,10 @@ class Bench {
                                : host.alloc(bytes, 64);
     buffers.vcap = across_page ? host.alloc_across_page(bytes, 8ull * before(rng))
                                : host.alloc(bytes, 64);
-    buffers.status = host.alloc(16, 16);
+    buffers.status = host.alloc(8 * Host::kStatusWords, 8 * Host::kStatusWords);
     mem.allow_writes(buffers.ucap, buffers.ucap + bytes);
     mem.allow_writes(buffers.vcap, buffers.vcap + bytes);
-    mem.allow_writes(buffers.status, buffers.status + 16);
+    mem.allow_writes(buffers.status, buffers.status + 8 * Host::kStatusWords);
     status_slots.insert(buffers.status);
     return buffers;
   }
@@ -276,7 +469,7 @@ class Bench {
   void prepare(const Buffers& buffers) {
     host.fill_canary(buffers.ucap, buffers.words + 8);
     host.fill_canary(buffers.vcap, buffers.words + 8);
-    host.fill_canary(buffers.status, 2);
+    host.fill_canary(buffers.status, Host::kStatusWords);
   }
 
   Tables put_tables(const std::vector<TableEntry>& entries, bool across_page) {
@@ -313,98 +506,40 @@ class Bench {
     return table;
   }
 
-  // A plausible cavity and calibration set.
-  Descriptor base_desc(const Tables& tables, const Buffers& buffers, uint32_t fill, uint32_t flat,
-                       uint32_t decay) {
-    Descriptor desc;
-    desc.tag = host.new_tag();
-    desc.fb_en = true;
-    desc.ff_en = true;
-    desc.cap_en = true;
-    desc.det_emu = true;
-    desc.emu_ext = false;
-    desc.fill_len = fill;
-    desc.flat_len = flat;
-    desc.decay_len = decay;
-    desc.sp_base = static_cast<uint32_t>(tables.sp);
-    desc.gain_base = static_cast<uint32_t>(tables.gain);
-    desc.ff_base = static_cast<uint32_t>(tables.ff);
-    desc.ucap_base = static_cast<uint32_t>(buffers.ucap);
-    desc.vcap_base = static_cast<uint32_t>(buffers.vcap);
-    desc.status_base = static_cast<uint32_t>(buffers.status);
-    desc.c = c_cal({1.0, 0.0});
-    desc.d = c_cal({1.0, 0.0});
-    desc.u0 = {0, 0};
-    desc.f = c_efmt(std::polar(4.0e-3, 0.2));
-    desc.w_half_t = kTeslaWHalfT;
-    desc.detune_start = e_fmt(kTwoPi * 30e-6);
-    desc.fill_slope = slope_fmt(kTwoPi * 0.05e-6);
-    desc.flat_slope = slope_fmt(-kTwoPi * 0.02e-6);
-    desc.ub = c_data({0.02, -0.01});
-    desc.ub_start = fill + flat / 4;
-    desc.ub_len = flat / 2;
-    return desc;
-  }
-
-  Descriptor random_desc(const Tables& tables, const Buffers& buffers, uint32_t fill,
-                         uint32_t flat, uint32_t decay) {
+  // A random cavity and calibration set around the given one (the random cases' descriptors).
+  void randomize_desc(Descriptor& desc) {
     std::uniform_real_distribution<double> unit(-1.0, 1.0);
     std::uniform_real_distribution<double> mag(0.7, 1.3);
-    Descriptor desc = base_desc(tables, buffers, fill, flat, decay);
+    auto c_cal = [](std::complex<double> value) {
+      return Cplx{clamp_bits(value.real() * std::ldexp(1.0, kDataW - 3), kDataW),
+                  clamp_bits(value.imag() * std::ldexp(1.0, kDataW - 3), kDataW)};
+    };
     desc.fb_en = unit(rng) > -0.6;
     desc.ff_en = unit(rng) > -0.6;
     desc.cap_en = unit(rng) > -0.8;
     desc.det_emu = unit(rng) > 0.0;
     desc.emu_ext = unit(rng) > 0.4;
+    desc.pole_exact = unit(rng) > 0.0;
     desc.c = c_cal(std::polar(mag(rng), 0.5 * unit(rng)));
     desc.d = c_cal(std::polar(mag(rng), 0.5 * unit(rng)));
     desc.u0 = c_data({0.02 * unit(rng), 0.02 * unit(rng)});
-    desc.f = c_efmt(std::polar(1.0e-3 + 5.0e-3 * std::fabs(unit(rng)), 3.0 * unit(rng)));
+    const std::complex<double> f_value =
+        std::polar(1.0e-3 + 5.0e-3 * std::fabs(unit(rng)), 3.0 * unit(rng));
+    desc.f = {e_fmt(f_value.real()), e_fmt(f_value.imag())};
     desc.w_half_t = e_fmt(std::ldexp(1.0, -12) + std::ldexp(1.0, -7) * std::fabs(unit(rng)));
     desc.detune_start = e_fmt(kTwoPi * 100e-6 * unit(rng));
     desc.fill_slope = slope_fmt(kTwoPi * 0.3e-6 * unit(rng));
     desc.flat_slope = slope_fmt(kTwoPi * 0.3e-6 * unit(rng));
     desc.ub = c_data({0.05 * unit(rng), 0.05 * unit(rng)});
-    const uint32_t n_all = fill + flat + decay;
+    const uint32_t n_all = desc.n_all();
     desc.ub_start = n_all > 0 ? static_cast<uint32_t>(rng() % n_all) : 0;
     desc.ub_len = n_all > 0 ? static_cast<uint32_t>(rng() % (n_all + 1)) : 0;
-    return desc;
   }
 
   uint64_t place(const Descriptor& desc) {
     const uint64_t addr = host.alloc(128, 128);
     host.place_descriptor(addr, desc, cycle);
     return addr;
-  }
-
-  // The first sample whose DAC-load cycle follows `seen` (specification 8.2).
-  int sample_after(const Pulse& pulse, uint64_t seen) const {
-    const int latency = std::max(sb.latency_max(), 1);
-    const uint64_t load0 = pulse.first_tick_cycle + latency - 1;
-    if (seen < load0) return 0;
-    return static_cast<int>((seen - load0) / div) + 1;
-  }
-
-  // Watches for the DAC pins to reach zero after an event.
-  void watch_zero(const std::string& name, int limit, uint64_t from) {
-    zero_watch_name = name;
-    zero_watch_from = from;
-    zero_watch_limit = limit;
-    zero_watch_active = true;
-    zero_watch_result = -1;
-  }
-  void report_zero_watch() {
-    if (zero_watch_result < 0) {
-      sb.error(cycle, "drive never reached zero after " + zero_watch_name);
-      return;
-    }
-    std::printf("MEASURED %s_to_zero_cycles=%d (limit %d)\n", zero_watch_name.c_str(),
-                zero_watch_result, zero_watch_limit);
-    if (zero_watch_result > zero_watch_limit) {
-      sb.error(zero_watch_from, "drive reached zero " + std::to_string(zero_watch_result) +
-                                    " cycles after " + zero_watch_name + ", limit " +
-                                    std::to_string(zero_watch_limit));
-    }
   }
 
   // ---------------------------------------------------------------------------
@@ -416,6 +551,15 @@ class Bench {
     uint32_t desc_addr = 0;
     uint32_t start_delay = 3;
     uint32_t rd_cache = 0x3, rd_prot = 0x2, wr_cache = 0x3, wr_prot = 0x2;
+    uint32_t adc_delay = 0;
+  };
+  enum class AdcSource { Zero, Synthetic, Cavity };
+  enum class ExtSource { Zero, Walk, Dac, Const };
+  struct CavityParams {
+    int64_t w_half_t = 23423913;
+    Cplx f;
+    int64_t dw = 0;
+    bool exact = true;
   };
 
   VerilatedContext* ctx_;
@@ -426,20 +570,41 @@ class Bench {
   AxiMem mem;
   Host host;
   Scoreboard sb;
-  std::mt19937 rng;
+  kudu_tb::Predictor predictor;
+  std::mt19937 rng;          // the cases' random choices
+  std::mt19937 signal_rng;   // synthetic ADC noise and the ext random walk
+  std::mt19937 garbage_rng;  // what the converter pins show outside their sample's cycle
   uint64_t cycle = 0;
-  uint64_t watchdog_limit = 4000000;
+  uint64_t watchdog_limit = 40000000;
   uint64_t debug_from = 0, debug_to = 0;  // cycles traced line by line, for debugging
 
   CfgIn cfg;
   bool rst_n = false;
   bool trig = false;
-  bool interlock = false;
   bool irq_ack = false;
-  int64_t adc = 0;
-  Cplx ext;
-  std::function<int64_t(uint64_t)> adc_source;
-  std::function<Cplx(uint64_t)> ext_source;
+  uint64_t interlock_from = 0, interlock_to = 0;
+  bool interlock = false;
+
+  // The converters: sample n's value is on adc_data_i only in the capture cycle, strobe +
+  // adc_delay, and the ext pins carry sample n's value only in its dac_update_o cycle.
+  AdcSource adc_source = AdcSource::Zero;
+  ExtSource ext_source = ExtSource::Zero;
+  bool adc_hold = false, ext_hold = false;   // hold the value for the whole sample instead
+  double adc_amp = 0.4;
+  int adc_noise = 64;
+  Cplx ext_const;
+  kudu::Emulator cavity;
+  CavityParams cavity_params;
+  int64_t cavity_if = 0;     // the cavity's IF sample for the coming tick
+  int active_delay = 0;      // the block's active adc_delay by the specification
+  uint64_t tick_cycle = 0;   // strobe cycle of the current sample
+  uint64_t ticks_since_reset = 0;
+  int64_t adc_value = 0;     // this sample's IF value
+  Cplx ext_value;            // this sample's ext drive
+  int64_t adc_pin = 0;       // what is on the pins this cycle
+  Cplx ext_pin;
+  Cplx walk;
+  Cplx last_dac;
 
   uint64_t last_strobe = 0;
   bool seen_strobe = false;
@@ -454,16 +619,12 @@ class Bench {
   bool ack_pending = false;
   uint64_t ack_at = 0;
   Cplx dac_prev;
+  MonObs mon_prev;
+  bool mon_prev_valid = false;
   std::set<uint64_t> status_slots;
   std::map<uint64_t, uint64_t> last_status_b;  // status slot -> cycle of its last B
   uint64_t last_rd_err_cycle = 0, last_wr_err_cycle = 0;
   int rd_errs = 0, wr_errs = 0;
-
-  bool zero_watch_active = false;
-  uint64_t zero_watch_from = 0;
-  int zero_watch_limit = 0;
-  int zero_watch_result = -1;
-  std::string zero_watch_name;
 
   // Rewrite accounting for the mixed-settings measurement.
   struct RewriteLog {
@@ -474,10 +635,63 @@ class Bench {
   std::vector<RewriteLog> rewrites;
 
  private:
+  int64_t garbage() {
+    return static_cast<int64_t>(garbage_rng() & ((1u << kDataW) - 1)) - kFullScale;
+  }
+
+  int64_t synthetic_if(uint64_t tick) {
+    const double angle = 0.003 * static_cast<double>(tick);
+    const double in_phase = adc_amp * std::cos(angle), quadrature = adc_amp * std::sin(angle);
+    const double carrier = (tick % 4 == 0)   ? in_phase
+                           : (tick % 4 == 1) ? -quadrature
+                           : (tick % 4 == 2) ? -in_phase
+                                             : quadrature;
+    const int64_t noise =
+        adc_noise > 0 ? static_cast<int64_t>(signal_rng() % (2 * adc_noise + 1)) - adc_noise : 0;
+    return std::max(-kFullScale, std::min(kFullScale - 1, q_data(carrier) + noise));
+  }
+
+  // The start of a sample: its converter values, and the delay the block has for it.
+  void on_tick_start() {
+    tick_cycle = cycle;
+    if (predictor.active() && !predictor.load_decided() &&
+        cycle >= predictor.pulse()->first_tick_cycle) {
+      predictor.decide_load(cycle);
+      if (predictor.loads()) active_delay = predictor.delay();
+    }
+    switch (adc_source) {
+      case AdcSource::Zero: adc_value = 0; break;
+      case AdcSource::Synthetic: adc_value = synthetic_if(strobes); break;
+      case AdcSource::Cavity: adc_value = cavity_if; break;
+    }
+    switch (ext_source) {
+      case ExtSource::Zero: ext_value = Cplx{}; break;
+      case ExtSource::Const: ext_value = ext_const; break;
+      case ExtSource::Dac: ext_value = last_dac; break;
+      case ExtSource::Walk: {
+        const int64_t limit = 40000;
+        walk.re = std::max(-limit, std::min(limit, walk.re + int64_t(signal_rng() % 2001) - 1000));
+        walk.im = std::max(-limit, std::min(limit, walk.im + int64_t(signal_rng() % 2001) - 1000));
+        ext_value = walk;
+        break;
+      }
+    }
+    ++ticks_since_reset;
+  }
+
   void prepare_inputs() {
     if (trig && cycle >= trig_off_at) trig = false;
     irq_ack = ack_pending && cycle == ack_at;
     if (irq_ack) ack_pending = false;
+    const bool interlock_now = cycle >= interlock_from && cycle < interlock_to;
+    if (interlock_now && !interlock) predictor.on_interlock(cycle);
+    interlock = interlock_now;
+    // adc_strobe_o comes from a flop: its value for this cycle is out after the last edge.
+    if (rst_n && cycle > 0 && top->adc_strobe_o) on_tick_start();
+    const bool capture = cycle == tick_cycle + static_cast<uint64_t>(active_delay);
+    adc_pin = (capture || adc_hold) ? adc_value : garbage();
+    const bool update = cycle == tick_cycle + kudu::ctrl_latency(active_delay);
+    ext_pin = (update || ext_hold) ? ext_value : Cplx{garbage(), garbage()};
   }
 
   void on_host_writes() {
@@ -496,13 +710,14 @@ class Bench {
     top->cfg_rd_prot_i = cfg.rd_prot;
     top->cfg_wr_cache_i = cfg.wr_cache;
     top->cfg_wr_prot_i = cfg.wr_prot;
+    top->cfg_adc_delay_i = cfg.adc_delay;
     top->trig_i = trig;
     top->interlock_i = interlock;
     top->irq_ack_i = irq_ack;
     const uint32_t mask = (1u << kDataW) - 1;
-    top->adc_data_i = static_cast<uint32_t>(adc) & mask;
-    top->ext_drive_i_i = static_cast<uint32_t>(ext.re) & mask;
-    top->ext_drive_q_i = static_cast<uint32_t>(ext.im) & mask;
+    top->adc_data_i = static_cast<uint32_t>(adc_pin) & mask;
+    top->ext_drive_i_i = static_cast<uint32_t>(ext_pin.re) & mask;
+    top->ext_drive_q_i = static_cast<uint32_t>(ext_pin.im) & mask;
     top->aw_ready_i = slave.aw_ready;
     top->w_ready_i = slave.w_ready;
     top->b_valid_i = slave.b_valid;
@@ -548,12 +763,19 @@ class Bench {
   }
 
   void on_axi_event(const AxiEvent& event) {
+    if (predictor.active()) predictor.on_event(event);
     const bool status_slot = status_slots.count(event.addr) != 0;
-    if (event.kind == AxiEvent::AwAccept && status_slot && event.len != 1) {
-      sb.error(cycle, "status record not written as one 2-beat burst (AWLEN " +
-                          std::to_string(event.len) + ")");
+    if (event.kind == AxiEvent::AwAccept && status_slot && event.len != Host::kStatusWords - 1) {
+      sb.error(cycle, "status record not written as one 4-beat burst (AWLEN " +
+                          std::to_string(event.len) + ", spec 5.4)");
     }
-    if (event.kind == AxiEvent::BResp && status_slot) last_status_b[event.addr] = cycle;
+    if (event.kind == AxiEvent::BResp && status_slot) {
+      last_status_b[event.addr] = cycle;
+      if (running != nullptr) {
+        running->status_b_cycle = cycle;
+        running->status_b_seen = true;
+      }
+    }
     if (event.kind == AxiEvent::RBeat && event.resp != AxiMem::kRespOkay) {
       last_rd_err_cycle = cycle;
       ++rd_errs;
@@ -570,9 +792,17 @@ class Bench {
     const Cplx dac{sext(top->dac_i_o, kDataW), sext(top->dac_q_o, kDataW)};
     const bool busy = top->busy_o;
     const bool irq = top->irq_o;
+    MonObs mon;
+    mon.u = {sext(top->mon_u_i_o, kDataW), sext(top->mon_u_q_o, kDataW)};
+    mon.v = {sext(top->mon_v_i_o, kDataW), sext(top->mon_v_q_o, kDataW)};
+    mon.index = top->mon_index_o;
+    mon.phase = top->mon_phase_o;
+    mon.first = top->mon_first_o;
+    mon.last = top->mon_last_o;
+    const bool mon_valid = top->mon_valid_o;
     if (!rst_n && cycle == 0) {
-      // Before the first clock edge no reset edge has reached the flops of
-      // the simulation model yet; nothing is checked in that cycle.
+      // Before the first clock edge no reset edge has reached the flops of the simulation
+      // model yet; nothing is checked in that cycle.
       dac_prev = dac;
       return;
     }
@@ -581,27 +811,48 @@ class Bench {
       if (dac != Cplx{}) sb.error(cycle, "DAC not zero in reset");
       if (busy) sb.error(cycle, "busy_o high in reset");
       if (irq) sb.error(cycle, "irq_o high in reset");
+      if (mon_valid) sb.error(cycle, "mon_valid_o high in reset");
       if (top->ar_valid_o || top->aw_valid_o || top->w_valid_o) {
         sb.error(cycle, "AXI valid high in reset");
       }
       dac_prev = dac;
+      mon_prev_valid = false;
       return;
     }
     if (cycle >= debug_from && cycle < debug_to) {
-      std::printf("DEBUG cycle %llu phase %d busy %d strobe %d update %d dac %lld,%lld trig %d irq %d\n",
+      std::printf("DEBUG cycle %llu phase %d busy %d strobe %d update %d dac %lld,%lld trig %d "
+                  "irq %d mon %d\n",
                   static_cast<unsigned long long>(cycle), top->phase_o, busy, strobe, update,
-                  static_cast<long long>(dac.re), static_cast<long long>(dac.im), trig, irq);
+                  static_cast<long long>(dac.re), static_cast<long long>(dac.im), trig, irq,
+                  mon_valid);
     }
     if (strobe) {
-      sb.on_strobe(cycle, adc, sext(top->emu_if_o, kDataW));
+      sb.on_strobe(cycle, adc_value, sext(top->emu_if_o, kDataW), active_delay);
       last_strobe = cycle;
       seen_strobe = true;
       ++strobes;
     }
-    if (update) sb.on_update(cycle, dac, ext);
+    if (update) {
+      sb.on_update(cycle, dac, ext_pin);
+      last_dac = dac;
+      // The external cavity is driven by the DAC pins; its IF output is for the next tick.
+      const int tick_phase = static_cast<int>((ticks_since_reset + 3) & 3);
+      const kudu::PoleCoef coef =
+          cavity_params.exact ? kudu::pole(cavity_params.w_half_t, cavity_params.dw)
+                              : kudu::PoleCoef{cavity_params.w_half_t, cavity_params.dw};
+      cavity.update_ab(coef, cavity_params.f, dac, Cplx{}, false, tick_phase);
+      cavity_if = cavity.if_sample((tick_phase + 1) & 3);
+    }
     if (top->emu_v_valid_o) {
       sb.on_emu_valid(cycle, Cplx{sext(top->emu_v_i_o, kDataW), sext(top->emu_v_q_o, kDataW)});
     }
+    if (mon_valid) sb.on_mon(cycle, mon);
+    // Monitor outputs hold between valids (6.9).
+    if (mon_prev_valid && !mon_valid && mon != mon_prev) {
+      sb.error(cycle, "monitor outputs changed without mon_valid_o (spec 6.9)");
+    }
+    mon_prev = mon;
+    mon_prev_valid = true;
     if (seen_strobe && cycle == last_strobe + div / 2) sb.on_mid(cycle, top->phase_o);
     // The DAC pins change only at dac_update_o, except when forced to zero.
     if (!update && dac != dac_prev && dac != Cplx{}) {
@@ -609,11 +860,10 @@ class Bench {
                           std::to_string(dac_prev.im) + " -> " + std::to_string(dac.re) + "," +
                           std::to_string(dac.im));
     }
-    dac_prev = dac;
-    if (zero_watch_active && dac == Cplx{}) {
-      zero_watch_result = static_cast<int>(cycle - zero_watch_from);
-      zero_watch_active = false;
+    if (running != nullptr && (dac != dac_prev || running->dac_trace.empty())) {
+      running->dac_trace.push_back({cycle, dac});
     }
+    dac_prev = dac;
 
     // Pulse begin and end from busy_o.
     if (running != nullptr) {
@@ -644,18 +894,50 @@ class Bench {
     }
     if (!irq && irq_prev && !ack_prev) sb.error(cycle, "irq_o fell without irq_ack_i");
     if (irq && irq_prev && ack_prev) sb.error(cycle, "irq_o still high the cycle after irq_ack_i");
-    if (last_ended != nullptr && !last_ended->irq_checked_done && cycle >= last_ended->end_cycle + 2) {
+    if (last_ended != nullptr && !last_ended->irq_checked_done &&
+        cycle >= last_ended->end_cycle + 2) {
       check_irq(*last_ended);
     }
     ack_prev = irq_ack;
     irq_prev = irq;
     busy_prev = busy;
+  }
 
-    // Inputs for the coming cycles: the ADC value for the next tick, and the
-    // ext pins for this tick's DAC update, both held for a whole sample.
-    if (strobe) {
-      adc = adc_source(strobes);
-      ext = ext_source(strobes - 1);
+  // The DAC after the abort's decision: zero from the third cycle after the sequencer saw
+  // the cause (8.1), and zero to the end of the pulse.
+  void check_drive_zero(Pulse& pulse) {
+    const kudu_tb::Prediction& pred = pulse.pred;
+    if (!pred.loaded || !pred.aborted || pulse.dac_trace.empty()) return;
+    const uint64_t zero_at = pred.seen_cycle + kSeenToZero;
+    auto value_at = [&](uint64_t when) {
+      Cplx value = pulse.dac_trace.front().second;
+      for (const auto& change : pulse.dac_trace) {
+        if (change.first > when) break;
+        value = change.second;
+      }
+      return value;
+    };
+    if (value_at(zero_at) != Cplx{}) {
+      sb.error(zero_at, "DAC " + std::to_string(value_at(zero_at).re) + "," +
+                            std::to_string(value_at(zero_at).im) + " three cycles after the " +
+                            pred.cause + " abort was seen (cycle " +
+                            std::to_string(pred.seen_cycle) + "), expected zero (spec 8.1)",
+               &pulse);
+    }
+    for (const auto& change : pulse.dac_trace) {
+      if (change.first > zero_at && change.first < pulse.end_cycle && change.second != Cplx{}) {
+        sb.error(change.first, "DAC nonzero after the abort", &pulse);
+        break;
+      }
+    }
+    // First cycle at zero after a nonzero drive before the abort took effect.
+    if (value_at(pred.seen_cycle) != Cplx{} || value_at(pred.seen_cycle + 2) != Cplx{}) {
+      for (const auto& change : pulse.dac_trace) {
+        if (change.first > pred.seen_cycle && change.second == Cplx{}) {
+          pulse.zero_cycles_after_abort = static_cast<int>(change.first - pred.event_cycle);
+          break;
+        }
+      }
     }
   }
 
@@ -667,23 +949,18 @@ class Bench {
     status.rec.abort_index = top->status_abort_index_o;
     status.rec.sat_count = top->status_sat_count_o;
     status.rec.ignored_trigs = top->status_ignored_trigs_o;
+    status.rec.emu_sat_count = top->status_emu_sat_count_o;
+    status.rec.reserved = top->status_reserved_o;
+    status.rec.peak_drive_sq = top->status_peak_drive_sq_o;
+    status.rec.peak_field_sq = top->status_peak_field_sq_o;
     status.written = top->status_written_o;
     status.wr_err = top->status_wr_err_o;
-    uint64_t status_b = 0;
-    bool status_b_seen = false;
-    if (const kudu_tb::DescVersion* version = host.version_by_tag(status.rec.tag)) {
-      const auto found = last_status_b.find(version->desc.status_base);
-      if (found != last_status_b.end() && found->second > pulse.trig_cycle) {
-        status_b = found->second;
-        status_b_seen = true;
-      }
-    }
-    pulse.status_b_cycle = status_b;
-    pulse.status_b_seen = status_b_seen;
+    pulse.pred = predictor.finish();
+    predictor.cancel();
     running = nullptr;
     last_ended = &pulse;
-    sb.on_pulse_end(pulse, cycle, status, status_b, status_b_seen, mem.ar_total(),
-                    mem.read_bursts_at(pulse.desc_addr));
+    check_drive_zero(pulse);
+    sb.on_pulse_end(pulse, cycle, status, mem.ar_total(), mem.read_bursts_at(pulse.desc_addr));
   }
 
   void check_irq(Pulse& pulse) {
@@ -710,9 +987,9 @@ class Bench {
 };
 
 // ---------------------------------------------------------------------------
-// Table 2 of "Superconducting cavity driving with FPGA controller":
-// feed-forward and set-point for filling and flattop, from the
-// descriptor's cavity parameters, detuning by the broken line of section 6.5.
+// Table 2 of "Superconducting cavity driving with FPGA controller": feed-forward and
+// set-point for filling and flattop from the descriptor's cavity parameters, detuning by the
+// broken line of section 6.5.
 // ---------------------------------------------------------------------------
 std::vector<TableEntry> analytic_tables(const Descriptor& desc, double field, double phase0,
                                         std::complex<double> gain) {
@@ -746,377 +1023,440 @@ std::vector<TableEntry> analytic_tables(const Descriptor& desc, double field, do
   return table;
 }
 
-void print_latency(Bench& bench) {
-  const int lo = bench.sb.latency_min();
-  const int hi = bench.sb.latency_max();
-  if (hi < 0) {
-    bench.sb.error(bench.cycle, "no dac_update_o seen");
-    return;
-  }
-  std::printf("MEASURED strobe_to_dac_cycles=%d (target <= %d)\n", hi, kMaxStrobeToDac);
-  if (lo != hi) {
-    bench.sb.error(bench.cycle, "strobe to DAC latency not constant: " + std::to_string(lo) +
-                                    ".." + std::to_string(hi));
-  }
-  if (hi > kMaxStrobeToDac) bench.sb.error(bench.cycle, "strobe to DAC latency above 32 cycles");
-}
-
-PulseExpect expect_flags(std::initializer_list<uint16_t> allowed) {
+PulseExpect expect_flags(std::initializer_list<uint32_t> allowed) {
   PulseExpect expect;
   expect.allowed = allowed;
   return expect;
 }
 
 // ---------------------------------------------------------------------------
-// Cases
+// The case interpreter
 // ---------------------------------------------------------------------------
-void case_closed_loop(Bench& bench) {
-  // Emulator closed on the controller: feedback and FF on, gain 100.
-  struct Shot {
-    double field, phase;
-    double detune_hz, fill_slope_hz, flat_slope_hz;
-  };
-  const Shot shots[] = {{0.5, 0.0, 30.0, 0.05, -0.02}, {0.4, 0.7, -60.0, 0.1, 0.03},
-                        {0.55, -1.2, 10.0, 0.0, 0.0}};
-  const uint32_t fill = 508, flat = 300, decay = 150;  // fill reaches V at ln2 / (omega_half T)
-  Buffers buffers = bench.alloc_buffers(fill + flat + decay, true);
-  for (const Shot& shot : shots) {
-    Descriptor desc = bench.base_desc(Tables{}, buffers, fill, flat, decay);
-    desc.detune_start = e_fmt(kTwoPi * shot.detune_hz * 1e-6);
-    desc.fill_slope = slope_fmt(kTwoPi * shot.fill_slope_hz * 1e-6);
-    desc.flat_slope = slope_fmt(kTwoPi * shot.flat_slope_hz * 1e-6);
-    desc.u0 = {20, -20};
-    Tables tables = bench.put_tables(analytic_tables(desc, shot.field, shot.phase, {100.0, 0.0}),
-                                     true);
-    desc.sp_base = static_cast<uint32_t>(tables.sp);
-    desc.gain_base = static_cast<uint32_t>(tables.gain);
-    desc.ff_base = static_cast<uint32_t>(tables.ff);
-    const uint64_t addr = bench.place(desc);
-    bench.prepare(buffers);
-    Pulse& pulse = bench.run_pulse(static_cast<uint32_t>(addr), expect_flags({flag::kFlagDone}));
-    // The loop should hold the field near the set-point at the end of flattop.
-    if (pulse.snap_taken) {
-      const Cplx v_end = kudu::unpack_cplx(pulse.vcap[fill + flat - 1], kDataW);
-      std::printf("INFO pulse %d: |v| at the end of flattop %.4f, set-point %.4f\n", pulse.id,
-                  std::abs(std::complex<double>(v_end.re, v_end.im)) / double(kFullScale),
-                  shot.field);
-    }
-  }
-}
+class CaseRunner {
+ public:
+  explicit CaseRunner(Bench& bench) : bench_(bench) {}
 
-void case_back_to_back(Bench& bench) {
-  // ADC pins as detector source with a synthetic IF; some pulses drive the
-  // emulator from the ext pins. Each trigger follows the previous pulse at once.
-  std::mt19937 signal_rng(77);
-  bench.adc_source = [&signal_rng](uint64_t tick) {
-    const double angle = 0.003 * static_cast<double>(tick);
-    const double in_phase = 0.4 * std::cos(angle), quadrature = 0.4 * std::sin(angle);
-    const double carrier = (tick % 4 == 0) ? in_phase
-                           : (tick % 4 == 1) ? -quadrature
-                           : (tick % 4 == 2) ? -in_phase
-                                             : quadrature;
-    const int64_t noise = static_cast<int64_t>(signal_rng() % 129) - 64;
-    return q_data(carrier) + noise;
-  };
-  Cplx walk;
-  bench.ext_source = [&walk, &signal_rng](uint64_t) {
-    walk.re = std::max<int64_t>(-40000, std::min<int64_t>(40000, walk.re + int64_t(signal_rng() % 2001) - 1000));
-    walk.im = std::max<int64_t>(-40000, std::min<int64_t>(40000, walk.im + int64_t(signal_rng() % 2001) - 1000));
-    return walk;
-  };
-  const int pulses = 7;
-  std::vector<uint64_t> addrs;
-  std::vector<Buffers> buffers;
-  for (int index = 0; index < pulses; ++index) {
-    const uint32_t fill = 5 + bench.rng() % 36, flat = 5 + bench.rng() % 56, decay = bench.rng() % 31;
-    buffers.push_back(bench.alloc_buffers(fill + flat + decay, index % 2 == 0));
-    Tables tables = bench.put_tables(bench.random_tables(fill + flat, 3.0), index % 2 == 1);
-    Descriptor desc = bench.random_desc(tables, buffers.back(), fill, flat, decay);
-    desc.det_emu = false;
-    desc.emu_ext = index % 3 == 1;
-    desc.cap_en = index != 4;
-    addrs.push_back(bench.place(desc));
-  }
-  for (int index = 0; index < pulses; ++index) {
-    bench.prepare(buffers[index]);
-    bench.cfg.desc_addr = static_cast<uint32_t>(addrs[index]);
-    bench.cfg.start_delay = 2 + bench.rng() % 4;
-    bench.cfg.irq_en = index != 3;
-    bench.cfg.rd_cache = bench.rng() % 16;
-    bench.cfg.rd_prot = bench.rng() % 8;
-    bench.cfg.wr_cache = bench.rng() % 16;
-    bench.cfg.wr_prot = bench.rng() % 8;
-    Pulse& pulse = bench.trigger(expect_flags({flag::kFlagDone}));
-    // cfg_i changes mid-pulse must only act at the next trigger.
-    bench.run(40);
-    bench.cfg.desc_addr = static_cast<uint32_t>(addrs[(index + 1) % pulses]);
-    bench.cfg.rd_cache = bench.rng() % 16;
-    bench.cfg.wr_prot = bench.rng() % 8;
-    bench.cfg.start_delay = 1;
-    bench.wait_end(pulse);
-    bench.cfg.desc_addr = static_cast<uint32_t>(addrs[index]);
-  }
-  bench.settle();
-}
-
-void case_lengths(Bench& bench, bool full) {
-  struct Len {
-    uint32_t fill, flat, decay;
-  };
-  std::vector<Len> lengths;
-  if (full) {
-    lengths = {{1000, 2600, 496}};  // MAX_SAMPLES in total
-  } else {
-    lengths = {{1, 0, 0},  {0, 1, 0},  {0, 0, 1},  {0, 3, 2},   {2, 0, 0},  {0, 0, 5},
-               {5, 0, 3},  {1, 15, 1}, {16, 0, 0}, {0, 17, 0},  {8, 8, 8},  {33, 31, 0},
-               {1, 1, 1},  {3, 0, 40}, {0, 40, 3}, {64, 64, 64}};
-  }
-  uint32_t most = 0;
-  for (const Len& len : lengths) most = std::max(most, len.fill + len.flat + len.decay);
-  Buffers buffers = bench.alloc_buffers(most, true);
-  int index = 0;
-  for (const Len& len : lengths) {
-    Tables tables = bench.put_tables(bench.random_tables(len.fill + len.flat, 2.0), true);
-    Descriptor desc = bench.base_desc(tables, buffers, len.fill, len.flat, len.decay);
-    desc.det_emu = index % 2 == 0;
-    desc.ub_start = 0;
-    desc.ub_len = (len.fill + len.flat + len.decay) / 2;
-    const uint64_t addr = bench.place(desc);
-    bench.prepare(buffers);
-    bench.cfg.start_delay = 2 + index % 3;
-    bench.run_pulse(static_cast<uint32_t>(addr), expect_flags({flag::kFlagDone}));
-    ++index;
-  }
-}
-
-void case_rewrites(Bench& bench) {
-  // One descriptor address, rewritten by the host at random times, also while
-  // the block fetches it; every pulse is checked against the version its
-  // status names.
-  const int pulses = 240;
-  const uint32_t table_entries = 40;
-  std::vector<Tables> table_sets;
-  for (int index = 0; index < 6; ++index) {
-    table_sets.push_back(bench.put_tables(bench.random_tables(table_entries, 3.0), index % 2 == 0));
-  }
-  std::vector<Buffers> buffer_sets;
-  for (int index = 0; index < 3; ++index) buffer_sets.push_back(bench.alloc_buffers(64, index != 1));
-  auto version = [&]() {
-    const uint32_t fill = 1 + bench.rng() % 12, flat = 1 + bench.rng() % 16, decay = bench.rng() % 9;
-    Descriptor desc = bench.random_desc(table_sets[bench.rng() % table_sets.size()],
-                                        buffer_sets[bench.rng() % buffer_sets.size()], fill, flat,
-                                        decay);
-    desc.cap_en = bench.rng() % 8 != 0;
-    return desc;
-  };
-  const uint64_t addr = bench.host.alloc(128, 128);
-  bench.host.place_descriptor(addr, version(), bench.cycle);
-  bench.cfg.desc_addr = static_cast<uint32_t>(addr);
-  bench.cfg.start_delay = 6;  // leaves room for three re-fetches before the first sample
-  int mixed = 0, torn = 0, done = 0;
-  for (int index = 0; index < pulses; ++index) {
-    for (const Buffers& buffers : buffer_sets) bench.prepare(buffers);
-    // Sometimes start a rewrite shortly before the trigger, so that it lands
-    // during the fetch.
-    bench.run_until([&] { return bench.cycle == bench.last_strobe + 1; }, 2ull * bench.div,
-                    "tick");
-    const uint64_t lead = bench.rng() % (bench.div / 2 - 4);
-    bench.run(bench.div / 2 - 1 - lead);
-    if (!bench.host.rewrite_busy() && bench.rng() % 10 < 6) {
-      const Descriptor desc = version();
-      bench.rewrites.push_back({desc.tag, false, false});
-      bench.host.start_rewrite(addr, desc, static_cast<int>(bench.rng() % 8), bench.cycle);
-    }
-    const kudu_tb::DescVersion* whole = nullptr;
-    Pulse& pulse = bench.trigger(PulseExpect{});
-    pulse.expect.allowed = {flag::kFlagDone, flag::kFlagSkipped | flag::kFlagTorn};
-    whole = bench.host.latest_done(addr, pulse.trig_cycle);
-    const uint32_t whole_seq = whole != nullptr ? whole->seq : 0;
-    // And one more rewrite at a random time while the pulse runs.
-    const uint64_t span = (pulse.start_delay + 36ull) * bench.div;
-    const uint64_t when = pulse.trig_cycle + bench.rng() % span;
-    bench.wait_end(pulse, [&] {
-      if (bench.cycle == when && !bench.host.rewrite_busy()) {
-        const Descriptor desc = version();
-        bench.rewrites.push_back({desc.tag, false, false});
-        bench.host.start_rewrite(addr, desc, static_cast<int>(bench.rng() % 30), bench.cycle);
-      }
-    });
-    bench.settle();
-    bool bad = pulse.failed;
-    if ((pulse.status.rec.flags & flag::kFlagDone) != 0) {
-      ++done;
-      if (pulse.version == nullptr) {
-        bad = true;
-      } else if (pulse.version->seq < static_cast<int>(whole_seq)) {
-        bench.sb.error(pulse.end_cycle, "pulse ran an older version than the one whole at the trigger",
-                       &pulse);
-        bad = true;
-      } else if (pulse.version->done_cycle > pulse.end_cycle) {
-        bench.sb.error(pulse.end_cycle, "pulse ran a version not yet whole", &pulse);
-        bad = true;
+  void run(const std::vector<Command>& commands) {
+    for (const Command& command : commands) run_command(command);
+    // A key set as a default that no command read is a typo.
+    for (const auto& entry : set_where_) {
+      if (used_any_.count(entry.first) == 0) {
+        throw CaseFailed(entry.second + ": set key '" + entry.first + "' is read by no command");
       }
     }
-    if ((pulse.status.rec.flags & flag::kFlagTorn) != 0) ++torn;
-    if (bad) ++mixed;
-  }
-  int mid_pulse = 0, in_fetch = 0;
-  for (const auto& log : bench.rewrites) {
-    mid_pulse += log.while_busy ? 1 : 0;
-    in_fetch += log.during_fetch ? 1 : 0;
-  }
-  std::printf("MEASURED mixed_settings_pulses=%d over %d mid-pulse rewrites (target 0, m >= 200)\n",
-              mixed, mid_pulse);
-  std::printf("MEASURED rewrites_during_fetch=%d torn_skips=%d done_pulses=%d of %d\n", in_fetch,
-              torn, done, pulses);
-  if (mixed != 0) bench.sb.error(bench.cycle, "pulses with mixed or wrong settings");
-  if (mid_pulse < 200) bench.sb.error(bench.cycle, "fewer than 200 mid-pulse rewrites");
-  if (in_fetch == 0) bench.sb.error(bench.cycle, "no rewrite landed during a fetch");
-}
-
-void case_stall(Bench& bench) {
-  // R channel held for S microseconds from the middle of flattop sample 20;
-  // the FIFO must ride out 16 us (specification section 9). Then the same
-  // sweep on the write side, against the capture FIFO.
-  const uint32_t fill = 8, flat = 64, decay = 4;
-  Buffers buffers = bench.alloc_buffers(fill + flat + decay, true);
-  Tables tables = bench.put_tables(bench.random_tables(fill + flat, 2.0), true);
-  Descriptor desc = bench.base_desc(tables, buffers, fill, flat, decay);
-  const uint64_t addr = bench.place(desc);
-  const double stalls_us[] = {4, 8, 12, 14, 15, 15.5, 16, 16.5, 17, 18, 20};
-  const uint32_t stall_sample = 20;
-  double longest = 0;
-  bool all_survived = true;
-  bool longest_failed = false;
-  for (double stall_us : stalls_us) {
-    bench.prepare(buffers);
-    PulseExpect expect =
-        expect_flags({flag::kFlagDone, flag::kFlagAborted | flag::kFlagUnderrun});
-    // Full FIFO at the stall start lasts 16 ticks; the underrun cannot come sooner.
-    expect.abort_lo = stall_sample + 15;
-    expect.abort_hi = stall_sample + static_cast<int>(std::ceil(stall_us)) + 2;
-    Pulse& pulse = bench.run_pulse(static_cast<uint32_t>(addr), expect, [&](Pulse& started) {
-      const uint64_t from = started.first_tick_cycle + stall_sample * bench.div + bench.div / 2;
-      bench.mem.stall_r(from, static_cast<uint64_t>(stall_us * kCyclesPerUs));
-    });
-    const bool underrun = (pulse.status.rec.flags & flag::kFlagUnderrun) != 0;
-    std::printf("INFO read stall %.1f us: %s\n", stall_us,
-                underrun ? ("underrun at sample " + std::to_string(pulse.status.rec.abort_index)).c_str()
-                         : "ridden out");
-    if (!underrun && all_survived) longest = stall_us;
-    if (underrun) all_survived = false;
-    if (stall_us == stalls_us[sizeof stalls_us / sizeof stalls_us[0] - 1]) longest_failed = underrun;
-  }
-  bench.mem.clear_faults();
-  std::printf(
-      "MEASURED longest_read_stall_us=%.1f (target 16): R valid held low for S us from "
-      "mid-sample %u, S stepped 4..20, longest S with no underrun\n",
-      longest, stall_sample);
-  if (longest < 16) bench.sb.error(bench.cycle, "read stall target of 16 us missed");
-  if (!longest_failed) {
-    bench.sb.error(bench.cycle, "a 20 us stall caused no underrun: the stall did not bite");
   }
 
-  // Underrun on the last flattop sample: the last table beat to come back is
-  // held past that sample's tick.
-  const uint32_t fill2 = 4, flat2 = 36, decay2 = 6;
-  const uint32_t last = fill2 + flat2 - 1;
-  Tables tables2 = bench.put_tables(bench.random_tables(fill2 + flat2, 2.0), false);
-  Descriptor desc2 = bench.base_desc(tables2, buffers, fill2, flat2, decay2);
-  const uint64_t addr2 = bench.place(desc2);
-  bench.prepare(buffers);
-  PulseExpect expect = expect_flags({flag::kFlagAborted | flag::kFlagUnderrun});
-  expect.abort_index = static_cast<int>(last);
-  bench.run_pulse(static_cast<uint32_t>(addr2), expect, [&](Pulse& started) {
-    const uint64_t until = started.first_tick_cycle + last * bench.div + bench.div / 2;
-    bench.mem.hold_last_of({tables2.sp + 8ull * last, tables2.gain + 8ull * last,
-                            tables2.ff + 8ull * last},
-                           until);
-  });
-  bench.mem.clear_faults();
-
-  // Write side, capture on: AW and W ready held low (then, separately, B held
-  // back) for S microseconds from the middle of flattop sample 20. The target
-  // is the requirement's 16 us for both; the capture FIFO is nearly empty when
-  // a stall begins. A B stall lets up to 4 bursts (two samples) leave the FIFO
-  // before the master runs out of write credit, so it rides out more.
-  const double write_stalls_us[] = {4, 8, 12, 14, 15, 15.5, 16, 16.5, 17, 18, 20, 22, 24};
-  const size_t write_stall_count = sizeof write_stalls_us / sizeof write_stalls_us[0];
-  auto write_sweep = [&](bool b_channel, bool& longest_overflowed) {
-    double survived = 0;
-    bool all_ok = true;
-    longest_overflowed = false;
-    for (size_t step = 0; step < write_stall_count; ++step) {
-      const double stall_us = write_stalls_us[step];
-      bench.prepare(buffers);
-      PulseExpect write_expect =
-          expect_flags({flag::kFlagDone, flag::kFlagAborted | flag::kFlagCapOverflow});
-      // 16 free entries at the stall start: no overflow before 15 more pushes.
-      write_expect.abort_lo = stall_sample + 15;
-      write_expect.abort_hi = stall_sample + static_cast<int>(std::ceil(stall_us)) + 4;
-      Pulse& pulse = bench.run_pulse(static_cast<uint32_t>(addr), write_expect, [&](Pulse& started) {
-        const uint64_t from = started.first_tick_cycle + stall_sample * bench.div + bench.div / 2;
-        const uint64_t cycles = static_cast<uint64_t>(stall_us * kCyclesPerUs);
-        if (b_channel) {
-          bench.mem.stall_b(from, cycles);
-        } else {
-          bench.mem.stall_w(from, cycles);
+  void run_command(const Command& command) {
+    {
+      if (command.name == "set") {
+        for (const auto& entry : command.args) {
+          defaults_[entry.first] = entry.second;
+          set_where_[entry.first] = command.where;
         }
-      });
-      const bool overflow = (pulse.status.rec.flags & flag::kFlagCapOverflow) != 0;
-      std::printf("INFO %s stall %.1f us: %s\n", b_channel ? "B" : "AW/W", stall_us,
-                  overflow ? ("capture overflow, abort at sample " +
-                              std::to_string(pulse.status.rec.abort_index)).c_str()
-                           : "ridden out");
-      if (!overflow && all_ok) survived = stall_us;
-      if (overflow) all_ok = false;
-      if (step + 1 == write_stall_count) longest_overflowed = overflow;
+      } else if (command.name == "require") {
+        Args args({}, command);
+        const int64_t want = args.integer("sample_div", bench_.div);
+        args.check_used();
+        used_any_.insert(args.used().begin(), args.used().end());
+        if (want != bench_.div) {
+          throw CaseFailed(command.where + ": the case needs SAMPLE_DIV " + std::to_string(want) +
+                           ", this build has " + std::to_string(bench_.div));
+        }
+      } else if (command.name == "pulse") {
+        Args args(defaults_, command);
+        run_pulse(args);
+        args.check_used();
+        used_any_.insert(args.used().begin(), args.used().end());
+      } else if (command.name == "enable_clear") {
+        Args args({}, command);
+        args.check_used();
+        used_any_.insert(args.used().begin(), args.used().end());
+        enable_clear();
+      } else if (command.name == "rewrites") {
+        Args args(defaults_, command);
+        rewrites(args);
+        args.check_used();
+        used_any_.insert(args.used().begin(), args.used().end());
+      } else if (command.name == "back_to_back") {
+        Args args(defaults_, command);
+        back_to_back(args);
+        args.check_used();
+        used_any_.insert(args.used().begin(), args.used().end());
+      } else if (command.name == "read_stall_lengths") {
+        Args args(defaults_, command);
+        stall_lengths(args, "r");
+        args.check_used();
+        used_any_.insert(args.used().begin(), args.used().end());
+      } else if (command.name == "write_stall_lengths") {
+        Args args(defaults_, command);
+        stall_lengths(args, args.str("channel", "w"));
+        args.check_used();
+        used_any_.insert(args.used().begin(), args.used().end());
+      } else if (command.name == "read_stall_phases") {
+        Args args(defaults_, command);
+        read_stall_phases(args);
+        args.check_used();
+        used_any_.insert(args.used().begin(), args.used().end());
+      } else if (command.name == "report_delays") {
+        Args args({}, command);
+        args.check_used();
+        used_any_.insert(args.used().begin(), args.used().end());
+        report_delays();
+      } else {
+        throw CaseFailed(command.where + ": unknown command '" + command.name + "'");
+      }
     }
-    bench.mem.clear_faults();
-    return survived;
-  };
-  bool aw_w_bit = false, b_bit = false;
-  const double longest_write = write_sweep(false, aw_w_bit);
-  const double longest_b = write_sweep(true, b_bit);
-  std::printf(
-      "MEASURED longest_write_stall_us=%.1f (target 16): AWREADY and WREADY held low for S us "
-      "from mid-sample %u, S stepped 4..24, longest S with no cap_overflow\n",
-      longest_write, stall_sample);
-  std::printf("MEASURED longest_bresp_stall_us=%.1f (target 16): B held back for S us from "
-              "mid-sample %u, longest S with no cap_overflow\n",
-              longest_b, stall_sample);
-  if (longest_write < 16) {
-    bench.sb.error(bench.cycle, "write stall of 16 us not ridden out");
   }
-  if (longest_b < 16) {
-    bench.sb.error(bench.cycle, "B stall of 16 us not ridden out");
-  }
-  if (!aw_w_bit || !b_bit) {
-    bench.sb.error(bench.cycle, "a 24 us write-side stall caused no capture overflow: the stall "
-                                "did not bite");
-  }
-}
 
-void case_errors(Bench& bench) {
-  const uint32_t fill = 8, flat = 40, decay = 8;
-  Buffers buffers = bench.alloc_buffers(80, true);
-  Tables tables = bench.put_tables(bench.random_tables(64, 2.0), true);
-  Descriptor good = bench.base_desc(tables, buffers, fill, flat, decay);
-  const uint64_t good_addr = bench.place(good);
-  auto clean = [&]() {
+  // One pulse line (or repeat= of them); returns the last pulse run.
+  Pulse* run_pulse(Args& args) {
+    const int repeat = static_cast<int>(args.integer("repeat", 1));
+    Pulse* pulse = nullptr;
+    for (int count = 0; count < repeat; ++count) pulse = run_one(args);
+    return pulse;
+  }
+
+ private:
+  Descriptor build_desc(Args& args, uint32_t fill, uint32_t flat, uint32_t decay) {
+    Descriptor desc;
+    desc.tag = bench_.host.new_tag();
+    desc.fill_len = fill;
+    desc.flat_len = flat;
+    desc.decay_len = decay;
+    desc.fb_en = args.flag("fb", true);
+    desc.ff_en = args.flag("ff", true);
+    desc.cap_en = args.flag("cap", true);
+    const std::string src = args.str("src", "emu");
+    if (src != "emu" && src != "adc") throw CaseFailed(args.where() + ": src is emu or adc");
+    desc.det_emu = src == "emu";
+    const std::string drive = args.str("drive", "int");
+    if (drive != "int" && drive != "ext") throw CaseFailed(args.where() + ": drive is int or ext");
+    desc.emu_ext = drive == "ext";
+    const std::string pole = args.str("pole", "first");
+    if (pole != "first" && pole != "exact") {
+      throw CaseFailed(args.where() + ": pole is first or exact");
+    }
+    desc.pole_exact = pole == "exact";
+    const double f_half_hz = args.real("f_half_hz", 217.0);
+    desc.w_half_t = args.fixed("w_half_t", 34, 32, e_fmt(kTwoPi * f_half_hz * kSampleT));
+    desc.f = args.cplx("f", 34, 32, Cplx{e_fmt(4.0e-3 * std::cos(0.2)), e_fmt(4.0e-3 * std::sin(0.2))});
+    desc.detune_start = e_fmt(kTwoPi * args.real("detune_hz", 30.0) * kSampleT);
+    desc.fill_slope = slope_fmt(kTwoPi * args.real("fill_slope_hz", 0.05) * kSampleT);
+    desc.flat_slope = slope_fmt(kTwoPi * args.real("flat_slope_hz", -0.02) * kSampleT);
+    desc.c = args.cplx("c", kDataW - 3, kDataW, Cplx{1 << (kDataW - 3), 0});
+    desc.d = args.cplx("d", kDataW - 3, kDataW, Cplx{1 << (kDataW - 3), 0});
+    desc.u0 = args.cplx("u0", kDataW - 1, kDataW, Cplx{});
+    desc.ub = args.cplx("ub", kDataW - 1, kDataW, c_data({0.02, -0.01}));
+    const std::string ub_start = args.str("ub_start", "auto");
+    const std::string ub_len = args.str("ub_len", "auto");
+    desc.ub_start = ub_start == "auto" ? fill + flat / 4 : static_cast<uint32_t>(args.integer("ub_start", 0));
+    desc.ub_len = ub_len == "auto" ? flat / 2 : static_cast<uint32_t>(args.integer("ub_len", 0));
+    return desc;
+  }
+
+  void apply_sources(Args& args) {
+    const std::string adc = args.str("adc", "zero");
+    if (adc == "zero") {
+      bench_.adc_source = Bench::AdcSource::Zero;
+    } else if (adc == "synthetic") {
+      bench_.adc_source = Bench::AdcSource::Synthetic;
+    } else if (adc == "cavity") {
+      bench_.adc_source = Bench::AdcSource::Cavity;
+    } else {
+      throw CaseFailed(args.where() + ": adc is zero, synthetic or cavity");
+    }
+    bench_.adc_hold = args.flag("adc_hold", false);
+    bench_.adc_amp = args.real("adc_amp", 0.4);
+    bench_.adc_noise = static_cast<int>(args.integer("adc_noise", 64));
+    const std::string ext = args.str("ext", "zero");
+    if (ext == "zero") {
+      bench_.ext_source = Bench::ExtSource::Zero;
+    } else if (ext == "walk") {
+      bench_.ext_source = Bench::ExtSource::Walk;
+    } else if (ext == "dac") {
+      bench_.ext_source = Bench::ExtSource::Dac;
+    } else if (ext == "const") {
+      bench_.ext_source = Bench::ExtSource::Const;
+    } else {
+      throw CaseFailed(args.where() + ": ext is zero, walk, dac or const");
+    }
+    bench_.ext_const = args.cplx("ext_value", kDataW - 1, kDataW, Cplx{});
+    bench_.ext_hold = args.flag("ext_hold", false);
+    Bench::CavityParams& cavity = bench_.cavity_params;
+    cavity.w_half_t = e_fmt(kTwoPi * args.real("cavity_f_half_hz", 217.0) * kSampleT);
+    cavity.f = args.cplx("cavity_f", 34, 32, Cplx{e_fmt(4.0e-3), 0});
+    cavity.dw = e_fmt(kTwoPi * args.real("cavity_detune_hz", 0.0) * kSampleT);
+    const std::string pole = args.str("cavity_pole", "exact");
+    if (pole != "first" && pole != "exact") {
+      throw CaseFailed(args.where() + ": cavity_pole is first or exact");
+    }
+    cavity.exact = pole == "exact";
+  }
+
+  PulseExpect build_expect(Args& args) {
+    PulseExpect expect;
+    const std::string text = args.str("expect", "done");
+    expect.allowed.clear();
+    if (text != "any") {
+      size_t start = 0;
+      while (start <= text.size()) {
+        const size_t end = std::min(text.find('|', start), text.size());
+        uint32_t flags = 0;
+        if (!kudu_tb::parse_flag_names(text.substr(start, end - start), &flags)) {
+          throw CaseFailed(args.where() + ": expect=" + text + " names an unknown flag");
+        }
+        expect.allowed.push_back(flags);
+        start = end + 1;
+      }
+    }
+    expect.abort_index = static_cast<int>(args.integer("expect_abort", -1));
+    expect.written = static_cast<int>(args.integer("expect_written", -1));
+    expect.no_reads = args.flag("no_reads", false);
+    expect.desc_reads = static_cast<int>(args.integer("desc_reads", -1));
+    expect.sat = static_cast<int>(args.integer("expect_sat", -1));
+    expect.emu_state_sat = static_cast<int>(args.integer("expect_emu_state_sat", -1));
+    expect.emu_out_sat = static_cast<int>(args.integer("expect_emu_out_sat", -1));
+    return expect;
+  }
+
+  // A timed action of a pulse line.
+  struct Action {
+    uint64_t at = 0;
+    std::function<void()> act;
+    bool done = false;
+  };
+
+  Pulse* run_one(Args& args) {
+    Bench& bench = bench_;
+    const std::string name = args.str("name", "");
+    const uint32_t fill = static_cast<uint32_t>(args.integer("fill", 8));
+    const uint32_t flat = static_cast<uint32_t>(args.integer("flat", 40));
+    const uint32_t decay = static_cast<uint32_t>(args.integer("decay", 8));
+    const bool across = args.flag("across_page", true);
+    const uint32_t n_all = fill + flat + decay;
+    // Buffers as big as the pulse, but never more than the memory model holds.
+    const uint32_t buffer_words = std::min<uint32_t>(n_all, 8192);
+    Buffers buffers = bench.alloc_buffers(std::max<uint32_t>(buffer_words, 1), across);
+    Descriptor desc = build_desc(args, fill, flat, decay);
+    if (args.flag("random_desc", false)) bench.randomize_desc(desc);
+
+    const std::string kind = args.str("tables", "analytic");
+    const uint32_t n_tab = std::min<uint32_t>(fill + flat, 8192);
+    std::vector<TableEntry> entries;
+    if (kind == "analytic") {
+      Descriptor shape = desc;
+      shape.fill_len = std::min(fill, n_tab);
+      shape.flat_len = n_tab - shape.fill_len;
+      entries = analytic_tables(shape, args.real("field", 0.5), args.real("phase", 0.0),
+                                args.cplx_real("gain", {100.0, 0.0}));
+    } else if (kind == "random") {
+      entries = bench.random_tables(n_tab, args.real("gain_max", 2.0));
+    } else if (kind == "const") {
+      TableEntry entry;
+      entry.sp = args.cplx("sp", kDataW - 1, kDataW, Cplx{});
+      entry.gain = args.cplx("gain", kDataW - 9, kDataW, Cplx{});
+      entry.ff = args.cplx("ff", kDataW - 1, kDataW, Cplx{});
+      entries.assign(n_tab, entry);
+    } else if (kind == "none") {
+      entries.assign(n_tab, TableEntry{});
+    } else {
+      throw CaseFailed(args.where() + ": tables is analytic, random, const or none");
+    }
+    const Tables tables = bench.put_tables(entries, across);
+    desc.sp_base = static_cast<uint32_t>(tables.sp + args.integer("sp_offset", 0));
+    desc.gain_base = static_cast<uint32_t>(tables.gain + args.integer("gain_offset", 0));
+    desc.ff_base = static_cast<uint32_t>(tables.ff + args.integer("ff_offset", 0));
+    desc.ucap_base = static_cast<uint32_t>(args.integer("ucap_base", static_cast<int64_t>(buffers.ucap)));
+    desc.vcap_base = static_cast<uint32_t>(args.integer("vcap_base", static_cast<int64_t>(buffers.vcap)));
+    desc.status_base = static_cast<uint32_t>(buffers.status + args.integer("status_offset", 0));
+    const uint64_t desc_addr = bench.place(desc);
+
+    bench.cfg.start_delay = static_cast<uint32_t>(args.integer("start_delay", 3));
+    bench.cfg.adc_delay = static_cast<uint32_t>(args.integer("adc_delay", 0));
+    bench.cfg.irq_en = args.flag("irq", true);
+    bench.cfg.rd_cache = static_cast<uint32_t>(args.integer("rd_cache", 3));
+    bench.cfg.rd_prot = static_cast<uint32_t>(args.integer("rd_prot", 2));
+    bench.cfg.wr_cache = static_cast<uint32_t>(args.integer("wr_cache", 3));
+    bench.cfg.wr_prot = static_cast<uint32_t>(args.integer("wr_prot", 2));
+    bench.cfg.desc_addr = static_cast<uint32_t>(desc_addr + args.integer("desc_offset", 0));
+    apply_sources(args);
+    PulseExpect expect = build_expect(args);
+
+    // Faults placed before the trigger.
+    const kudu_tb::AxiTiming saved_timing = bench.mem.timing();
+    if (args.has("r_latency")) {
+      const auto range = split_colon(args.str("r_latency", ""), args.where());
+      bench.mem.timing().r_latency_min = std::stoi(range.first);
+      bench.mem.timing().r_latency_max = std::stoi(range.second);
+    }
+    auto table_addr = [&](const std::string& stream, uint64_t word) {
+      if (stream == "sp") return desc.sp_base + 8 * word;
+      if (stream == "gain") return desc.gain_base + 8 * word;
+      if (stream == "ff") return desc.ff_base + 8 * word;
+      throw CaseFailed(args.where() + ": table stream is sp, gain or ff");
+    };
+    if (args.has("rd_err")) {
+      const auto spec = split_colon(args.str("rd_err", ""), args.where());
+      const uint64_t addr = table_addr(spec.first, std::stoull(spec.second));
+      bench.mem.add_read_error(addr, addr + 8);
+    }
+    if (args.has("desc_rd_err")) {
+      const uint64_t addr = desc_addr + 8 * args.integer("desc_rd_err", 0);
+      bench.mem.add_read_error(addr, addr + 8);
+    }
+    if (args.has("desc_xor")) {
+      const auto spec = split_colon(args.str("desc_xor", ""), args.where());
+      bench.mem.add_read_xor(desc_addr + 8 * std::stoull(spec.first), std::stoull(spec.second, nullptr, 0));
+    }
+    if (args.has("wr_err")) {
+      const auto spec = split_colon(args.str("wr_err", ""), args.where());
+      const uint64_t base = spec.first == "u" ? desc.ucap_base : desc.vcap_base;
+      if (spec.first != "u" && spec.first != "v") throw CaseFailed(args.where() + ": wr_err=u|v:<word>");
+      const uint64_t addr = base + 8 * std::stoull(spec.second);
+      bench.mem.add_write_error(addr, addr + 8);
+      expect.write_error_ranges.push_back({base, base + 8ull * (buffers.words + 8)});
+    }
+    if (args.flag("status_wr_err", false)) {
+      bench.mem.add_write_error(buffers.status, buffers.status + 8 * Host::kStatusWords);
+    }
+    const std::string watch = args.str("watch_zero", "");
+    const std::string report = args.str("report", "");
+    const std::string stall_r = args.str("stall_r", "");
+    const std::string stall_w = args.str("stall_w", "");
+    const std::string stall_b = args.str("stall_b", "");
+    const std::string hold_entry = args.str("hold_entry", "");
+    const std::string interlock = args.str("interlock", "");
+    const std::vector<std::string> ignore_trigs = args.list("ignore_trig");
+    const std::string reset = args.str("reset", "");
+
     bench.prepare(buffers);
-    bench.run_pulse(static_cast<uint32_t>(good_addr), expect_flags({flag::kFlagDone}));
-  };
-  auto variant = [&](const std::function<void(Descriptor&)>& change) {
-    Descriptor desc = good;
-    desc.tag = bench.host.new_tag();
-    change(desc);
-    return bench.place(desc);
-  };
-  clean();
+    Pulse& pulse = bench.trigger(expect, name);
 
-  // Trigger with enable clear: dropped, nothing starts.
-  {
+    // Timed actions, from the trigger and the first tick of this pulse.
+    std::vector<Action> actions;
+    if (!stall_r.empty() || !stall_w.empty() || !stall_b.empty()) {
+      for (const auto& stall : {std::make_pair('r', stall_r), std::make_pair('w', stall_w),
+                                std::make_pair('b', stall_b)}) {
+        if (stall.second.empty()) continue;
+        const auto spec = split_colon(stall.second, args.where());
+        const uint64_t from = parse_when(spec.first, pulse, bench.div, args.where());
+        const uint64_t length = parse_duration(spec.second, bench.div, args.where());
+        if (stall.first == 'r') bench.mem.stall_r(from, length);
+        if (stall.first == 'w') bench.mem.stall_w(from, length);
+        if (stall.first == 'b') bench.mem.stall_b(from, length);
+      }
+    }
+    if (!hold_entry.empty()) {
+      const auto spec = split_colon(hold_entry, args.where());
+      const uint64_t entry = std::stoull(spec.first);
+      const uint64_t until = parse_when(spec.second, pulse, bench.div, args.where());
+      std::vector<uint64_t> addrs;
+      if (desc.fb_en) {
+        addrs.push_back(desc.sp_base + 8 * entry);
+        addrs.push_back(desc.gain_base + 8 * entry);
+      }
+      if (desc.ff_en) addrs.push_back(desc.ff_base + 8 * entry);
+      bench.mem.hold_last_of(addrs, until);
+    }
+    if (!interlock.empty()) {
+      const auto spec = split_colon(interlock, args.where());
+      bench.interlock_from = parse_when(spec.first, pulse, bench.div, args.where());
+      bench.interlock_to =
+          bench.interlock_from + parse_duration(spec.second, bench.div, args.where());
+    }
+    for (const std::string& when : ignore_trigs) {
+      const uint64_t at = parse_when(when, pulse, bench.div, args.where());
+      actions.push_back({at, [&bench, &pulse]() {
+                           if (!bench.top->busy_o) {
+                             bench.sb.case_error(bench.cycle, "ignored trigger wanted but the "
+                                                 "block is idle", &pulse);
+                             return;
+                           }
+                           bench.trig = true;
+                           bench.trig_off_at = bench.cycle + kTrigHighCycles;
+                           ++pulse.ignored;
+                         }});
+    }
+    bool reset_done = false;
+    std::string reset_in_drain;
+    int reset_cycles = 0;
+    if (!reset.empty()) {
+      const auto spec = split_colon(reset, args.where());
+      reset_cycles = static_cast<int>(parse_duration(spec.second, bench.div, args.where()));
+      if (spec.first == "drain") {
+        reset_in_drain = spec.first;
+      } else {
+        const uint64_t at = parse_when(spec.first, pulse, bench.div, args.where());
+        actions.push_back({at, [&bench, &reset_done, reset_cycles]() {
+                             bench.reset_block(reset_cycles);
+                             reset_done = true;
+                           }});
+      }
+    }
+    std::sort(actions.begin(), actions.end(),
+              [](const Action& left, const Action& right) { return left.at < right.at; });
+    bench.wait_end(pulse, [&]() {
+      for (Action& action : actions) {
+        if (!action.done && bench.cycle >= action.at && !reset_done) {
+          action.done = true;
+          action.act();
+        }
+      }
+      if (!reset_in_drain.empty() && !reset_done &&
+          (bench.top->phase_o == flag::kPhDrain || bench.top->phase_o == flag::kPhStatus)) {
+        bench.reset_block(reset_cycles);
+        reset_done = true;
+      }
+    });
+    if (reset_done) {
+      // The block idles with drive zero.
+      bench.run(3ull * bench.div);
+      if (bench.top->busy_o || bench.top->phase_o != flag::kPhIdle || bench.top->irq_o ||
+          bench.top->dac_i_o != 0 || bench.top->dac_q_o != 0 || bench.top->mon_valid_o) {
+        bench.sb.error(bench.cycle, "block not idle with drive zero after reset");
+      }
+    } else if (!reset.empty()) {
+      bench.sb.case_error(bench.cycle, "the reset point was not reached", &pulse);
+    }
+    bench.settle();
+    bench.interlock_from = bench.interlock_to = 0;
+    bench.mem.clear_faults();
+    bench.mem.timing() = saved_timing;
+
+    if (!watch.empty()) {
+      if (!pulse.pred.aborted || !pulse.pred.loaded || pulse.zero_cycles_after_abort < 0) {
+        bench.sb.case_error(bench.cycle, "watch_zero: no abort with drive to watch", &pulse);
+      } else {
+        std::printf("MEASURED %s_to_zero_cycles=%d (abort seen %llu cycles after the event, DAC "
+                    "zero 3 cycles later: spec 8.1; interlock limit 4 after the synchronizer)\n",
+                    watch.c_str(), pulse.zero_cycles_after_abort,
+                    static_cast<unsigned long long>(pulse.pred.seen_cycle - pulse.pred.event_cycle));
+      }
+    }
+    if (report == "flattop_end" && pulse.snap_taken && pulse.pred.loaded && fill + flat > 0) {
+      const Cplx v_end = kudu::unpack_cplx(pulse.vcap[fill + flat - 1], kDataW);
+      std::printf("INFO pulse %d (%s): |v| at the end of flattop %.4f, set-point %.4f\n", pulse.id,
+                  name.c_str(),
+                  std::abs(std::complex<double>(v_end.re, v_end.im)) / double(kFullScale),
+                  args.real("field", 0.5));
+    }
+    if (expect.sat > 0) {
+      std::printf("MEASURED sat_count %s %u of %u drive samples, %d at full scale\n", name.c_str(),
+                  pulse.status.rec.sat_count, fill + flat, pulse.full_scale_samples);
+    }
+    if (expect.emu_state_sat >= 0 || expect.emu_out_sat >= 0) {
+      std::printf("MEASURED emu_sat %s: emu_sat_count=%u emu_state_sat=%d emu_out_sat=%d "
+                  "(model: checked against it)\n",
+                  name.c_str(), pulse.status.rec.emu_sat_count,
+                  (pulse.status.rec.flags & flag::kFlagEmuStateSat) != 0,
+                  (pulse.status.rec.flags & flag::kFlagEmuOutSat) != 0);
+    }
+    return &pulse;
+  }
+
+  // A trigger with enable clear is dropped: nothing starts.
+  void enable_clear() {
+    Bench& bench = bench_;
     bench.cfg.enable = false;
     bench.goto_mid();
     const uint64_t reads = bench.mem.ar_total();
@@ -1126,338 +1466,294 @@ void case_errors(Bench& bench) {
     bench.run(3ull * bench.div);
     if (bench.top->busy_o || bench.mem.ar_total() != reads ||
         bench.top->status_pulse_count_o != count) {
-      bench.sb.error(bench.cycle, "a trigger with enable clear started something");
+      bench.sb.error(bench.cycle, "a trigger with enable clear started something (spec 8.1)");
     }
     bench.cfg.enable = true;
   }
 
-  // Misaligned descriptor address: skipped, nothing read, no record written.
-  {
-    PulseExpect expect = expect_flags({flag::kFlagSkipped | flag::kFlagAddrErr});
-    expect.no_reads = true;
-    bench.prepare(buffers);
-    bench.run_pulse(static_cast<uint32_t>(good_addr + 64), expect);
-  }
-  // RRESP error on a descriptor beat.
-  {
-    bench.mem.add_read_error(good_addr + 40, good_addr + 48);
-    bench.prepare(buffers);
-    bench.run_pulse(static_cast<uint32_t>(good_addr),
-                    expect_flags({flag::kFlagSkipped | flag::kFlagDescBusErr}));
-    bench.mem.clear_faults();
-  }
-  clean();
-  // Torn descriptor: word 15 never matches word 0: one read and three re-fetches.
-  {
-    bench.mem.add_read_xor(good_addr + 120, 0x1);
-    PulseExpect expect = expect_flags({flag::kFlagSkipped | flag::kFlagTorn});
-    expect.desc_reads = 4;
-    bench.prepare(buffers);
-    bench.run_pulse(static_cast<uint32_t>(good_addr), expect);
-    bench.mem.clear_faults();
-  }
-  // RRESP error on a table read mid-pulse: abort, drive zero at once.
-  {
-    const uint64_t bad_word = tables.sp + 8ull * 30;
-    bench.mem.add_read_error(bad_word, bad_word + 8);
-    bench.prepare(buffers);
-    const int errs_before = bench.rd_errs;
-    bench.run_pulse(static_cast<uint32_t>(good_addr),
-                    expect_flags({flag::kFlagAborted | flag::kFlagRdErr}), [&](Pulse& pulse) {
-                      bench.run_until([&] { return bench.rd_errs > errs_before; },
-                                      60ull * bench.div, "table read error");
-                      bench.watch_zero("rd_err", kBusErrZeroLimit, bench.last_rd_err_cycle);
-                      pulse.expect.abort_lo = bench.sample_after(pulse, bench.last_rd_err_cycle + 1);
-                      pulse.expect.abort_hi = bench.sample_after(pulse, bench.last_rd_err_cycle + 6);
-                    });
-    bench.report_zero_watch();
-    bench.mem.clear_faults();
-  }
-  clean();
-  // Length errors: above MAX_SAMPLES, and zero; the record is written.
-  {
-    const uint64_t too_long = variant([&](Descriptor& desc) {
-      desc.fill_len = 2000;
-      desc.flat_len = 2000;
-      desc.decay_len = bench.max_samples - 4000 + 1;
-    });
-    bench.prepare(buffers);
-    bench.run_pulse(static_cast<uint32_t>(too_long),
-                    expect_flags({flag::kFlagSkipped | flag::kFlagLenErr}));
-    const uint64_t empty = variant([](Descriptor& desc) {
-      desc.fill_len = 0;
-      desc.flat_len = 0;
-      desc.decay_len = 0;
-    });
-    bench.prepare(buffers);
-    bench.run_pulse(static_cast<uint32_t>(empty),
-                    expect_flags({flag::kFlagSkipped | flag::kFlagLenErr}));
-    const uint64_t both = variant([](Descriptor& desc) {
-      desc.fill_len = 0;
-      desc.flat_len = 0;
-      desc.decay_len = 0;
-      desc.gain_base += 4;
-    });
-    bench.prepare(buffers);
-    bench.run_pulse(static_cast<uint32_t>(both),
-                    expect_flags({flag::kFlagSkipped | flag::kFlagLenErr | flag::kFlagAlignErr}));
-  }
-  // Alignment errors: a used table, a capture buffer beyond 2^AXI_AW, the
-  // status base itself; a disabled table is not checked.
-  {
-    const uint64_t sp_bad = variant([](Descriptor& desc) { desc.sp_base += 4; });
-    bench.prepare(buffers);
-    bench.run_pulse(static_cast<uint32_t>(sp_bad),
-                    expect_flags({flag::kFlagSkipped | flag::kFlagAlignErr}));
-    const uint64_t cap_high = variant([](Descriptor& desc) { desc.ucap_base = 0xffffff00u; });
-    bench.prepare(buffers);
-    bench.run_pulse(static_cast<uint32_t>(cap_high),
-                    expect_flags({flag::kFlagSkipped | flag::kFlagAlignErr}));
-    const uint64_t status_bad = variant([](Descriptor& desc) { desc.status_base += 8; });
-    PulseExpect expect = expect_flags({flag::kFlagSkipped | flag::kFlagAlignErr});
-    expect.status_base_bad = true;
-    bench.prepare(buffers);
-    bench.run_pulse(static_cast<uint32_t>(status_bad), expect);
-    const uint64_t ff_off = variant([](Descriptor& desc) {
-      desc.ff_en = false;
-      desc.ff_base += 4;
-    });
-    bench.prepare(buffers);
-    bench.run_pulse(static_cast<uint32_t>(ff_off), expect_flags({flag::kFlagDone}));
-  }
-  // Late start: start_delay 1 against slow memory.
-  {
-    const kudu_tb::AxiTiming saved = bench.mem.timing();
-    bench.mem.timing().r_latency_min = 150;
-    bench.mem.timing().r_latency_max = 200;
-    bench.cfg.start_delay = 1;
-    PulseExpect expect = expect_flags({flag::kFlagAborted | flag::kFlagLateStart});
-    expect.abort_index = 0;
-    expect.written = 2;  // written only if the descriptor was accepted by then
-    bench.prepare(buffers);
-    Pulse& pulse = bench.run_pulse(static_cast<uint32_t>(good_addr), expect);
-    std::printf("INFO late start: status record %s\n",
-                pulse.status.written ? "written" : "not written (not accepted in time)");
-    bench.mem.timing() = saved;
-    bench.cfg.start_delay = 3;
-  }
-  clean();
-  // Late start, accepted but not primed: the descriptor comes back at normal
-  // speed and is accepted long before the pre-tick, but the first table beats
-  // are held until after the first tick, so the prefetch FIFO cannot be primed.
-  // Section 8.2: aborted with late_start, abort_index 0, and the record is
-  // written because the descriptor was accepted.
-  {
-    PulseExpect expect = expect_flags({flag::kFlagAborted | flag::kFlagLateStart});
-    expect.abort_index = 0;
-    expect.written = 1;
-    bench.prepare(buffers);
-    const auto table_bursts = [&]() {
-      return bench.mem.read_bursts_at(tables.sp) + bench.mem.read_bursts_at(tables.gain) +
-             bench.mem.read_bursts_at(tables.ff);
+  void rewrites(Args& args) {
+    // One descriptor address, rewritten by the host at random times, also while the block
+    // fetches it; every pulse is checked against the version the bus showed it reading.
+    Bench& bench = bench_;
+    const int pulses = static_cast<int>(args.integer("pulses", 240));
+    const uint32_t table_entries = static_cast<uint32_t>(args.integer("entries", 40));
+    apply_sources(args);
+    std::vector<Tables> table_sets;
+    for (int index = 0; index < 6; ++index) {
+      table_sets.push_back(
+          bench.put_tables(bench.random_tables(table_entries, 3.0), index % 2 == 0));
+    }
+    std::vector<Buffers> buffer_sets;
+    for (int index = 0; index < 3; ++index) buffer_sets.push_back(bench.alloc_buffers(64, index != 1));
+    Args shape = args;
+    auto version = [&]() {
+      const uint32_t fill = 1 + bench.rng() % 12, flat = 1 + bench.rng() % 16,
+                     decay = bench.rng() % 9;
+      Descriptor desc = build_desc(shape, fill, flat, decay);
+      bench.randomize_desc(desc);
+      const Tables& tables = table_sets[bench.rng() % table_sets.size()];
+      const Buffers& buffers = buffer_sets[bench.rng() % buffer_sets.size()];
+      desc.sp_base = static_cast<uint32_t>(tables.sp);
+      desc.gain_base = static_cast<uint32_t>(tables.gain);
+      desc.ff_base = static_cast<uint32_t>(tables.ff);
+      desc.ucap_base = static_cast<uint32_t>(buffers.ucap);
+      desc.vcap_base = static_cast<uint32_t>(buffers.vcap);
+      desc.status_base = static_cast<uint32_t>(buffers.status);
+      desc.cap_en = bench.rng() % 8 != 0;
+      return desc;
     };
-    const uint64_t bursts_before = table_bursts();
-    int phase_before_pre_tick = -1;
-    uint64_t bursts_by_pre_tick = 0;
-    bool held_past_tick = false;
-    Pulse& pulse = bench.run_pulse(static_cast<uint32_t>(good_addr), expect, [&](Pulse& started) {
-      // The R channel is in order: holding the first beat of one table holds
-      // every table beat behind it, so not even entry 0 is complete.
-      const uint64_t release = started.first_tick_cycle + bench.div / 2;
-      bench.mem.hold_last_of({tables.sp, tables.gain, tables.ff}, release);
-      // Three cycles before the pre-tick the descriptor must already be accepted
-      // (wait-start) and the prefetch under way: this is the primed branch of the
-      // check, not the not-accepted one.
-      bench.run_until([&] { return bench.cycle + 4 >= started.first_tick_cycle; },
-                      4ull * started.start_delay * bench.div, "cycles before the pre-tick");
-      phase_before_pre_tick = bench.top->phase_o;
-      bursts_by_pre_tick = table_bursts() - bursts_before;
-      bench.run_until([&] { return bench.cycle > started.first_tick_cycle; }, 16, "first tick");
-      held_past_tick = bench.mem.reads_outstanding() > 0;
-    });
-    bench.mem.clear_faults();
-    std::printf("INFO late start, accepted not primed: phase %d before the pre-tick, %llu table "
-                "bursts issued, flags 0x%x abort_index %u written %d\n",
-                phase_before_pre_tick, static_cast<unsigned long long>(bursts_by_pre_tick),
-                pulse.status.rec.flags, pulse.status.rec.abort_index, pulse.status.written);
-    if (phase_before_pre_tick != flag::kPhWaitStart) {
-      bench.sb.error(pulse.end_cycle, "case error: descriptor not accepted before the pre-tick "
-                                      "(phase " + std::to_string(phase_before_pre_tick) + ")",
-                     &pulse);
+    const uint64_t addr = bench.host.alloc(128, 128);
+    bench.host.place_descriptor(addr, version(), bench.cycle);
+    bench.cfg.desc_addr = static_cast<uint32_t>(addr);
+    // Room for three re-fetches before the first sample.
+    bench.cfg.start_delay = static_cast<uint32_t>(args.integer("start_delay", 6));
+    bench.cfg.adc_delay = static_cast<uint32_t>(args.integer("adc_delay", 0));
+    int mixed = 0, torn = 0, done = 0;
+    for (int index = 0; index < pulses; ++index) {
+      for (const Buffers& buffers : buffer_sets) bench.prepare(buffers);
+      // Sometimes start a rewrite shortly before the trigger, so that it lands during the fetch.
+      bench.run_until([&] { return bench.cycle == bench.last_strobe + 1; }, 2ull * bench.div,
+                      "tick");
+      const uint64_t lead = bench.rng() % (bench.div / 2 - 4);
+      bench.run(bench.div / 2 - 1 - lead);
+      if (!bench.host.rewrite_busy() && bench.rng() % 10 < 6) {
+        const Descriptor desc = version();
+        bench.rewrites.push_back({desc.tag, false, false});
+        bench.host.start_rewrite(addr, desc, static_cast<int>(bench.rng() % 8), bench.cycle);
+      }
+      Pulse& pulse = bench.trigger(PulseExpect{}, "rewrite");
+      pulse.expect.allowed = {flag::kFlagDone, flag::kFlagSkipped | flag::kFlagTorn};
+      const kudu_tb::DescVersion* whole = bench.host.latest_done(addr, pulse.trig_cycle);
+      const int whole_seq = whole != nullptr ? whole->seq : 0;
+      // And one more rewrite at a random time while the pulse runs.
+      const uint64_t span = (pulse.start_delay + 36ull) * bench.div;
+      const uint64_t when = pulse.trig_cycle + bench.rng() % span;
+      bench.wait_end(pulse, [&] {
+        if (bench.cycle == when && !bench.host.rewrite_busy()) {
+          const Descriptor desc = version();
+          bench.rewrites.push_back({desc.tag, false, false});
+          bench.host.start_rewrite(addr, desc, static_cast<int>(bench.rng() % 30), bench.cycle);
+        }
+      });
+      bench.settle();
+      bool bad = pulse.failed;
+      if ((pulse.pred.flags & flag::kFlagDone) != 0) {
+        ++done;
+        const kudu_tb::DescVersion* ran = pulse.version;
+        uint64_t read_words[16], version_words[16];
+        if (ran == nullptr) {
+          bench.sb.error(pulse.end_cycle, "the tag read names no descriptor version", &pulse);
+          bad = true;
+        } else {
+          kudu::encode_descriptor(pulse.pred.desc, read_words);
+          kudu::encode_descriptor(ran->desc, version_words);
+          if (!std::equal(read_words, read_words + 16, version_words)) {
+            bench.sb.error(pulse.end_cycle, "the descriptor read mixes versions", &pulse);
+            bad = true;
+          } else if (ran->seq < whole_seq) {
+            bench.sb.error(pulse.end_cycle,
+                           "pulse ran an older version than the one whole at the trigger", &pulse);
+            bad = true;
+          } else if (ran->done_cycle > pulse.end_cycle) {
+            bench.sb.error(pulse.end_cycle, "pulse ran a version not yet whole", &pulse);
+            bad = true;
+          }
+        }
+      }
+      if ((pulse.pred.flags & flag::kFlagTorn) != 0) ++torn;
+      if (bad) ++mixed;
     }
-    if (bursts_by_pre_tick == 0 || !held_past_tick) {
-      bench.sb.error(pulse.end_cycle, "case error: no table read in flight at the first tick",
-                     &pulse);
+    int mid_pulse = 0, in_fetch = 0;
+    for (const auto& log : bench.rewrites) {
+      mid_pulse += log.while_busy ? 1 : 0;
+      in_fetch += log.during_fetch ? 1 : 0;
     }
-    // The record in memory, field by field from the specification (5.4, 8.2).
-    kudu_tb::StatusRec want;
-    want.tag = good.tag;
-    want.pulse_count = pulse.pulse_count;
-    want.flags = flag::kFlagAborted | flag::kFlagLateStart;
-    want.abort_index = 0;
-    want.sat_count = 0;
-    want.ignored_trigs = 0;
-    const kudu_tb::StatusRec in_memory = bench.host.read_status(buffers.status);
-    if (in_memory != want || bench.host.status_is_canary(buffers.status)) {
-      bench.sb.error(pulse.end_cycle,
-                     "late start (accepted): record in memory tag " +
-                         std::to_string(in_memory.tag) + " count " +
-                         std::to_string(in_memory.pulse_count) + " flags " +
-                         std::to_string(in_memory.flags) + " abort " +
-                         std::to_string(in_memory.abort_index) + ", expected tag " +
-                         std::to_string(want.tag) + " count " + std::to_string(want.pulse_count) +
-                         " flags " + std::to_string(want.flags) + " abort 0",
-                     &pulse);
-    }
-    if (pulse.status.rec != want || !pulse.status.written || pulse.status.wr_err) {
-      bench.sb.error(pulse.end_cycle, "late start (accepted): status_o differs from the record "
-                                      "the specification gives, or not marked written",
-                     &pulse);
-    }
+    std::printf("MEASURED mixed_settings_pulses=%d over %d mid-pulse rewrites (target 0, m >= 200)\n",
+                mixed, mid_pulse);
+    std::printf("MEASURED rewrites_during_fetch=%d torn_skips=%d done_pulses=%d of %d\n", in_fetch,
+                torn, done, pulses);
+    if (mixed != 0) bench.sb.error(bench.cycle, "pulses with mixed or wrong settings");
+    if (mid_pulse < 200) bench.sb.error(bench.cycle, "fewer than 200 mid-pulse rewrites");
+    if (in_fetch == 0) bench.sb.error(bench.cycle, "no rewrite landed during a fetch");
+    args.absorb(shape);
   }
-  clean();
-  // BRESP error on a capture write: abort, drive zero at once.
-  {
-    const uint64_t bad_lo = buffers.ucap + 8ull * 12, bad_hi = bad_lo + 8;
-    bench.mem.add_write_error(bad_lo, bad_hi);
-    PulseExpect expect = expect_flags({flag::kFlagAborted | flag::kFlagWrErr});
-    expect.write_error_ranges.push_back({buffers.ucap, buffers.ucap + 8ull * 80});
-    bench.prepare(buffers);
-    const int errs_before = bench.wr_errs;
-    bench.run_pulse(static_cast<uint32_t>(good_addr), expect, [&](Pulse& pulse) {
-      bench.run_until([&] { return bench.wr_errs > errs_before; }, 80ull * bench.div,
-                      "capture write error");
-      bench.watch_zero("wr_err", kBusErrZeroLimit, bench.last_wr_err_cycle);
-      pulse.expect.abort_lo = bench.sample_after(pulse, bench.last_wr_err_cycle + 1);
-      pulse.expect.abort_hi = bench.sample_after(pulse, bench.last_wr_err_cycle + 6);
-    });
-    bench.report_zero_watch();
-    bench.mem.clear_faults();
-  }
-  clean();
-  // BRESP error on the status write: the pulse is done, status_o says wr_err.
-  {
-    bench.mem.add_write_error(buffers.status, buffers.status + 16);
-    PulseExpect expect = expect_flags({flag::kFlagDone});
-    expect.status_wr_err = true;
-    bench.prepare(buffers);
-    bench.run_pulse(static_cast<uint32_t>(good_addr), expect);
-    bench.mem.clear_faults();
-  }
-  // Capture overflow: the write side is stalled until the capture FIFO fills.
-  {
-    const uint64_t long_addr = variant([](Descriptor& desc) {
-      desc.fill_len = 8;
-      desc.flat_len = 50;
-      desc.decay_len = 10;
-    });
-    PulseExpect expect = expect_flags({flag::kFlagAborted | flag::kFlagCapOverflow});
-    expect.abort_lo = 2 + 8;
-    expect.abort_hi = 2 + 40;
-    bench.prepare(buffers);
-    bench.run_pulse(static_cast<uint32_t>(long_addr), expect, [&](Pulse& pulse) {
-      bench.mem.stall_w(pulse.first_tick_cycle + 2ull * bench.div, 40ull * bench.div);
-    });
-    bench.mem.clear_faults();
-  }
-  clean();
-  // Interlock mid-flattop: drive zero within 4 cycles of the synchronized edge.
-  {
-    PulseExpect expect = expect_flags({flag::kFlagAborted | flag::kFlagInterlock});
-    const uint32_t at = fill + 10;
-    expect.abort_index = static_cast<int>(at + 1);  // seen mid-sample, before the next load
-    bench.prepare(buffers);
-    bench.run_pulse(static_cast<uint32_t>(good_addr), expect, [&](Pulse& pulse) {
-      bench.goto_sample_mid(pulse, at);
-      bench.interlock = true;
-      bench.watch_zero("interlock", kInterlockZeroLimit, bench.cycle);
-      bench.run(30);
-      bench.interlock = false;
-    });
-    bench.report_zero_watch();
-  }
-  clean();
-  // Triggers during a pulse: ignored and counted, the pulse unaffected.
-  {
-    bench.prepare(buffers);
-    bench.run_pulse(static_cast<uint32_t>(good_addr), expect_flags({flag::kFlagDone}),
-                    [&](Pulse& pulse) {
-                      bench.goto_sample_mid(pulse, 5);
-                      bench.trigger_ignored();
-                      bench.goto_sample_mid(pulse, 20);
-                      bench.trigger_ignored();
-                      bench.goto_sample_mid(pulse, fill + flat + 2);
-                      bench.trigger_ignored();
-                    });
-  }
-  clean();
-}
 
-void case_saturation(Bench& bench) {
-  // GAIN +-250 and a complex 250: the drive clips to full scale, never wraps.
-  const uint32_t fill = 100, flat = 100, decay = 30;
-  Buffers buffers = bench.alloc_buffers(fill + flat + decay, true);
-  const std::complex<double> gains[] = {{250.0, 0.0}, {-250.0, 0.0}, std::polar(250.0, 1.0)};
-  for (const std::complex<double>& gain : gains) {
-    Descriptor desc = bench.base_desc(Tables{}, buffers, fill, flat, decay);
-    Tables tables = bench.put_tables(analytic_tables(desc, 0.5, 0.3, gain), true);
-    desc.sp_base = static_cast<uint32_t>(tables.sp);
-    desc.gain_base = static_cast<uint32_t>(tables.gain);
-    desc.ff_base = static_cast<uint32_t>(tables.ff);
-    const uint64_t addr = bench.place(desc);
-    bench.prepare(buffers);
-    Pulse& pulse = bench.run_pulse(static_cast<uint32_t>(addr), expect_flags({flag::kFlagDone}));
-    std::printf("MEASURED sat_count gain=(%.0f,%.0f) %u of %u drive samples, %d at full scale\n",
-                gain.real(), gain.imag(), pulse.status.rec.sat_count, fill + flat,
-                pulse.full_scale_samples);
-    if (pulse.status.rec.sat_count == 0 || pulse.full_scale_samples == 0) {
-      bench.sb.error(bench.cycle, "GAIN 250 did not saturate the drive", &pulse);
+  void back_to_back(Args& args) {
+    // Random descriptors on the ADC pins and, some of them, ext drive; each trigger follows
+    // the previous pulse at once, and cfg_i changes mid-pulse act only at the next trigger.
+    Bench& bench = bench_;
+    const int pulses = static_cast<int>(args.integer("pulses", 7));
+    apply_sources(args);
+    std::vector<uint64_t> addrs;
+    std::vector<Buffers> buffers;
+    Args shape = args;
+    for (int index = 0; index < pulses; ++index) {
+      const uint32_t fill = 5 + bench.rng() % 36, flat = 5 + bench.rng() % 56,
+                     decay = bench.rng() % 31;
+      buffers.push_back(bench.alloc_buffers(fill + flat + decay, index % 2 == 0));
+      Tables tables = bench.put_tables(bench.random_tables(fill + flat, 3.0), index % 2 == 1);
+      Descriptor desc = build_desc(shape, fill, flat, decay);
+      bench.randomize_desc(desc);
+      desc.sp_base = static_cast<uint32_t>(tables.sp);
+      desc.gain_base = static_cast<uint32_t>(tables.gain);
+      desc.ff_base = static_cast<uint32_t>(tables.ff);
+      desc.ucap_base = static_cast<uint32_t>(buffers.back().ucap);
+      desc.vcap_base = static_cast<uint32_t>(buffers.back().vcap);
+      desc.status_base = static_cast<uint32_t>(buffers.back().status);
+      desc.det_emu = false;
+      desc.emu_ext = index % 3 == 1;
+      desc.cap_en = index != 4;
+      addrs.push_back(bench.place(desc));
+    }
+    for (int index = 0; index < pulses; ++index) {
+      bench.prepare(buffers[index]);
+      bench.cfg.desc_addr = static_cast<uint32_t>(addrs[index]);
+      bench.cfg.start_delay = 2 + bench.rng() % 4;
+      bench.cfg.irq_en = index != 3;
+      bench.cfg.rd_cache = bench.rng() % 16;
+      bench.cfg.rd_prot = bench.rng() % 8;
+      bench.cfg.wr_cache = bench.rng() % 16;
+      bench.cfg.wr_prot = bench.rng() % 8;
+      bench.cfg.adc_delay = bench.rng() % 16;
+      Pulse& pulse = bench.trigger(expect_flags({flag::kFlagDone}), "back_to_back");
+      bench.run(40);
+      bench.cfg.desc_addr = static_cast<uint32_t>(addrs[(index + 1) % pulses]);
+      bench.cfg.rd_cache = bench.rng() % 16;
+      bench.cfg.wr_prot = bench.rng() % 8;
+      bench.cfg.start_delay = 1;
+      bench.cfg.adc_delay = bench.rng() % 16;
+      bench.wait_end(pulse);
+      bench.cfg.desc_addr = static_cast<uint32_t>(addrs[index]);
+    }
+    bench.cfg.adc_delay = 0;
+    bench.settle();
+    args.absorb(shape);
+  }
+
+  // Stalls of growing length from the middle of one sample: R (underrun), AW/W or B
+  // (capture overflow). Prints the longest ridden out.
+  void stall_lengths(Args& args, const std::string& channel) {
+    Bench& bench = bench_;
+    const int sample = static_cast<int>(args.integer("sample", 20));
+    const std::vector<std::string> lengths = args.list("us");
+    if (lengths.empty()) throw CaseFailed(args.where() + ": us=<list> is needed");
+    const bool read = channel == "r";
+    if (!read && channel != "w" && channel != "b") {
+      throw CaseFailed(args.where() + ": channel is w or b");
+    }
+    const uint32_t overflow = read ? flag::kFlagUnderrun : flag::kFlagCapOverflow;
+    double longest = 0;
+    bool all_survived = true, last_failed = false;
+    for (size_t step = 0; step < lengths.size(); ++step) {
+      const double stall_us = std::stod(lengths[step]);
+      Args pulse_args = args;
+      pulse_args.set("stall_" + channel, "s" + std::to_string(sample) + "+mid:" + lengths[step] + "us");
+      pulse_args.set("expect", read ? "done|aborted+underrun" : "done|aborted+cap_overflow");
+      pulse_args.set("name", "stall_" + channel + "_" + lengths[step] + "us");
+      Pulse* pulse = run_one(pulse_args);
+      args.absorb(pulse_args);
+      const bool cut = (pulse->pred.flags & overflow) != 0;
+      std::printf("INFO %s stall %.2f us: %s\n", read ? "R" : (channel == "w" ? "AW/W" : "B"),
+                  stall_us,
+                  cut ? ("abort at sample " + std::to_string(pulse->pred.abort_index)).c_str()
+                      : "ridden out");
+      if (!cut && all_survived) longest = stall_us;
+      if (cut) all_survived = false;
+      if (step + 1 == lengths.size()) last_failed = cut;
+    }
+    const char* name = read ? "longest_read_stall_us"
+                            : (channel == "w" ? "longest_write_stall_us" : "longest_bresp_stall_us");
+    std::printf("MEASURED %s=%.2f (target 16): %s held for S us from mid-sample %d, longest S "
+                "ridden out\n",
+                name, longest, read ? "R valid" : (channel == "w" ? "AWREADY and WREADY" : "B"),
+                sample);
+    if (longest < 16) bench.sb.error(bench.cycle, std::string(name) + " below the 16 us target");
+    if (!last_failed) {
+      bench.sb.error(bench.cycle, "the longest stall did not bite: the sweep shows nothing");
     }
   }
-}
 
-void case_reset(Bench& bench) {
-  const uint32_t fill = 10, flat = 30, decay = 10;
-  Buffers buffers = bench.alloc_buffers(fill + flat + decay, true);
-  Tables tables = bench.put_tables(bench.random_tables(fill + flat, 2.0), true);
-  Descriptor desc = bench.base_desc(tables, buffers, fill, flat, decay);
-  const uint32_t addr = static_cast<uint32_t>(bench.place(desc));
-  auto clean = [&]() {
-    bench.prepare(buffers);
-    bench.run_pulse(addr, expect_flags({flag::kFlagDone}));
-  };
-  auto after_reset = [&]() {
-    // The block idles with drive zero.
-    bench.run(3ull * bench.div);
-    if (bench.top->busy_o || bench.top->phase_o != flag::kPhIdle || bench.top->irq_o ||
-        bench.top->dac_i_o != 0 || bench.top->dac_q_o != 0) {
-      bench.sb.error(bench.cycle, "block not idle with drive zero after reset");
+  // A 16 us read stall started at many phases against the tick (9): each must be ridden out.
+  void read_stall_phases(Args& args) {
+    Bench& bench = bench_;
+    const int sample = static_cast<int>(args.integer("sample", 20));
+    const int phases = static_cast<int>(args.integer("phases", 16));
+    const std::string stall = args.str("us", "16");
+    std::vector<int> offsets;
+    for (int index = 0; index < phases; ++index) offsets.push_back(index * bench.div / phases);
+    for (const std::string& extra : args.list("extra")) offsets.push_back(std::stoi(extra));
+    std::sort(offsets.begin(), offsets.end());
+    offsets.erase(std::unique(offsets.begin(), offsets.end()), offsets.end());
+    int underruns = 0;
+    int64_t worst = -1;
+    int worst_offset = -1;
+    for (int offset : offsets) {
+      Args pulse_args = args;
+      pulse_args.set("stall_r", "s" + std::to_string(sample) + "+" + std::to_string(offset) + ":" +
+                                    stall + "us");
+      pulse_args.set("expect", "done");
+      pulse_args.set("name", "stall16_phase_" + std::to_string(offset));
+      Pulse* pulse = run_one(pulse_args);
+      args.absorb(pulse_args);
+      const bool cut = (pulse->pred.flags & flag::kFlagUnderrun) != 0;
+      underruns += cut ? 1 : 0;
+      std::printf("INFO R stall %s us from tick + %d cycles: %s, least slack %lld cycles\n",
+                  stall.c_str(), offset, cut ? "underrun" : "ridden out",
+                  static_cast<long long>(pulse->pred.stall_slack));
+      if (!cut && pulse->pred.stall_slack >= 0 &&
+          (worst < 0 || pulse->pred.stall_slack < worst)) {
+        worst = pulse->pred.stall_slack;
+        worst_offset = offset;
+      }
     }
-  };
-  clean();
-  // Reset in the middle of flattop.
-  bench.cfg.desc_addr = addr;
-  bench.prepare(buffers);
-  Pulse& mid = bench.trigger(expect_flags({flag::kFlagDone}));
-  bench.goto_sample_mid(mid, fill + 5);
-  bench.reset_block(7);
-  after_reset();
-  clean();
-  // Reset during the descriptor fetch.
-  bench.prepare(buffers);
-  bench.trigger(expect_flags({flag::kFlagDone}));
-  bench.run(12);
-  bench.reset_block(3);
-  after_reset();
-  clean();
-  // Reset while the block drains or writes status.
-  bench.prepare(buffers);
-  bench.trigger(expect_flags({flag::kFlagDone}));
-  bench.run_until([&] { return bench.top->phase_o == flag::kPhDrain || bench.top->phase_o == flag::kPhStatus; },
-                  (fill + flat + decay + 10ull) * bench.div, "drain phase");
-  bench.reset_block(2);
-  after_reset();
-  clean();
+    std::printf("MEASURED read_stall_%sus_phases=%zu underruns=%d (target 0 at every phase)\n",
+                stall.c_str(), offsets.size(), underruns);
+    if (underruns == 0) {
+      std::printf("MEASURED worst_phase_read_stall_us=%s (target 16): ridden out at every one of "
+                  "%zu phases against the tick\n",
+                  stall.c_str(), offsets.size());
+    }
+    std::printf("MEASURED worst_phase_read_stall_slack_cycles=%lld at tick + %d: least time from "
+                "a table entry landing after the stall to its tick\n",
+                static_cast<long long>(worst), worst_offset);
+    if (static_cast<int>(offsets.size()) < 16) {
+      bench.sb.case_error(bench.cycle, "fewer than 16 phases swept");
+    }
+    if (underruns != 0) bench.sb.error(bench.cycle, "a 16 us read stall underran (spec 9)");
+  }
+
+  void report_delays() {
+    const auto& by_delay = bench_.sb.latency_by_delay();
+    for (int delay = 0; delay <= kMaxAdcDelay; ++delay) {
+      const auto& range = by_delay[delay];
+      if (range.second < 0) continue;
+      std::printf("MEASURED strobe_to_dac_cycles_delay%d=%d (target <= %d; spec 18 + %d)\n", delay,
+                  range.second, kMaxStrobeToDac, delay);
+      if (range.first != range.second || range.second != kudu::ctrl_latency(delay)) {
+        bench_.sb.error(bench_.cycle, "strobe to DAC at adc_delay " + std::to_string(delay) +
+                                          " ranged " + std::to_string(range.first) + ".." +
+                                          std::to_string(range.second));
+      }
+      if (range.second > kMaxStrobeToDac) {
+        bench_.sb.error(bench_.cycle, "strobe to DAC above 32 cycles");
+      }
+    }
+  }
+
+  Bench& bench_;
+  std::map<std::string, std::string> defaults_;
+  std::map<std::string, std::string> set_where_;
+  std::set<std::string> used_any_;
+};
+
+void print_latency(Bench& bench) {
+  const int hi = bench.sb.latency_max();
+  if (hi < 0) {
+    bench.sb.error(bench.cycle, "no dac_update_o seen");
+    return;
+  }
+  std::printf("MEASURED strobe_to_dac_cycles=%d (target <= %d)\n", hi, kMaxStrobeToDac);
+  if (hi > kMaxStrobeToDac) bench.sb.error(bench.cycle, "strobe to DAC latency above 32 cycles");
 }
 
 }  // namespace
@@ -1478,6 +1774,8 @@ int main(int argc, char** argv) {
   const std::string case_name = plus_arg("case=");
   const std::string seed_text = plus_arg("seed=");
   const uint32_t seed = seed_text.empty() ? 1u : static_cast<uint32_t>(std::stoul(seed_text));
+  const std::string case_dir_arg = plus_arg("casedir=");
+  const std::string case_dir = case_dir_arg.empty() ? "tests/cases" : case_dir_arg;
   const std::string debug_from = plus_arg("debug_from=");
   const std::string debug_to = plus_arg("debug_to=");
   const bool verbose = ctx->commandArgsPlusMatch("verbose")[0] != '\0';
@@ -1488,41 +1786,21 @@ int main(int argc, char** argv) {
   bench.sb.set_verbose(verbose);
   std::printf("INFO case %s seed %u SAMPLE_DIV %d MAX_SAMPLES %d BURST_LEN %d\n", case_name.c_str(),
               seed, bench.div, bench.max_samples, bench.burst_len);
-  bool ran = true;
+  bool ran = false;
   try {
+    const std::vector<Command> commands = read_case(case_dir, case_name + ".case");
+    ran = true;
     bench.rst_n = false;
     bench.run(5);
     bench.rst_n = true;
-    if (case_name == "closed_loop") {
-      case_closed_loop(bench);
-    } else if (case_name == "back_to_back") {
-      case_back_to_back(bench);
-    } else if (case_name == "lengths_short") {
-      case_lengths(bench, false);
-    } else if (case_name == "lengths_full") {
-      bench.watchdog_limit = 3000000;
-      case_lengths(bench, true);
-    } else if (case_name == "rewrites") {
-      case_rewrites(bench);
-    } else if (case_name == "stall") {
-      case_stall(bench);
-    } else if (case_name == "errors") {
-      case_errors(bench);
-    } else if (case_name == "saturation") {
-      case_saturation(bench);
-    } else if (case_name == "reset") {
-      case_reset(bench);
-    } else {
-      std::printf("ERROR unknown case '%s'\n", case_name.c_str());
-      ran = false;
-    }
-    if (ran) {
-      // Let the model catch up, then close the books.
-      bench.run(2ull * bench.div);
-      bench.sb.finish();
-    }
+    CaseRunner runner(bench);
+    runner.run(commands);
+    // Let the model catch up, then close the books.
+    bench.run(2ull * bench.div);
+    bench.sb.finish();
   } catch (const CaseFailed& failure) {
     std::printf("ERROR case stopped: %s\n", failure.what());
+    bench.sb.error(bench.cycle, "case stopped");
   }
   if (ran) print_latency(bench);
 
@@ -1535,14 +1813,18 @@ int main(int argc, char** argv) {
     failed_pulses += pulse->failed ? 1 : 0;
   }
   const int errors = bench.sb.errors() + bench.mem.violation_count();
-  const bool real = ran && pulses > 0 && bench.sb.samples_checked() > 0;
+  const bool real = ran && pulses > 0 && bench.sb.samples_checked() > 0 &&
+                    bench.sb.mon_checked() > 0 && bench.sb.records_checked() > 0;
   const bool pass = errors == 0 && real && !ctx->gotError();
   std::printf(
-      "RESULT top_%s %s: pulses=%d failed_pulses=%d samples=%llu ticks=%llu captures=%llu "
-      "axi_violations=%d errors=%d cycles=%llu max_rd_out=%d max_wr_out=%d\n",
+      "RESULT top_%s %s: pulses=%d failed_pulses=%d samples=%llu ticks=%llu monitor=%llu "
+      "records=%llu captures=%llu axi_violations=%d errors=%d cycles=%llu max_rd_out=%d "
+      "max_wr_out=%d\n",
       case_name.c_str(), pass ? "PASS" : "FAIL", pulses, failed_pulses,
       static_cast<unsigned long long>(bench.sb.samples_checked()),
       static_cast<unsigned long long>(bench.sb.ticks_checked()),
+      static_cast<unsigned long long>(bench.sb.mon_checked()),
+      static_cast<unsigned long long>(bench.sb.records_checked()),
       static_cast<unsigned long long>(bench.sb.captures_checked()), bench.mem.violation_count(),
       errors, static_cast<unsigned long long>(bench.cycle), bench.mem.max_reads_outstanding(),
       bench.mem.max_writes_outstanding());

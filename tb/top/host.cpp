@@ -1,6 +1,7 @@
 // Host model of the kudu-llrf harness (see host.h).
 #include "host.h"
 
+#include <cstdio>
 #include <stdexcept>
 
 namespace kudu_tb {
@@ -129,18 +130,38 @@ uint64_t Host::canary_words(uint64_t base) const {
 StatusRec Host::read_status(uint64_t base) const {
   const uint64_t word0 = mem_.peek(base);
   const uint64_t word1 = mem_.peek(base + 8);
+  const uint64_t word2 = mem_.peek(base + 16);
+  const uint64_t word3 = mem_.peek(base + 24);
   StatusRec rec;
   rec.tag = static_cast<uint32_t>(word0);
   rec.pulse_count = static_cast<uint32_t>(word0 >> 32);
-  rec.flags = static_cast<uint16_t>(word1);
-  rec.abort_index = static_cast<uint16_t>(word1 >> 16);
-  rec.sat_count = static_cast<uint16_t>(word1 >> 32);
-  rec.ignored_trigs = static_cast<uint16_t>(word1 >> 48);
+  rec.flags = static_cast<uint32_t>(word1);
+  rec.abort_index = static_cast<uint16_t>(word1 >> 32);
+  rec.sat_count = static_cast<uint16_t>(word1 >> 48);
+  rec.ignored_trigs = static_cast<uint16_t>(word2);
+  rec.emu_sat_count = static_cast<uint16_t>(word2 >> 16);
+  rec.reserved = static_cast<uint32_t>(word2 >> 32);
+  rec.peak_drive_sq = static_cast<uint32_t>(word3);
+  rec.peak_field_sq = static_cast<uint32_t>(word3 >> 32);
   return rec;
 }
 
 bool Host::status_is_canary(uint64_t base) const {
-  return mem_.peek(base) == kCanary && mem_.peek(base + 8) == kCanary;
+  for (uint64_t word = 0; word < kStatusWords; ++word) {
+    if (mem_.peek(base + 8 * word) != kCanary) return false;
+  }
+  return true;
+}
+
+std::string status_text(const StatusRec& rec) {
+  char text[320];
+  std::snprintf(text, sizeof text,
+                "tag 0x%08x count %u flags 0x%05x abort_index %u sat_count %u ignored %u "
+                "emu_sat_count %u reserved 0x%x peak_drive_sq %u peak_field_sq %u",
+                rec.tag, rec.pulse_count, rec.flags, rec.abort_index, rec.sat_count,
+                rec.ignored_trigs, rec.emu_sat_count, rec.reserved, rec.peak_drive_sq,
+                rec.peak_field_sq);
+  return text;
 }
 
 }  // namespace kudu_tb

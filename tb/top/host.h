@@ -7,6 +7,7 @@
 #include <deque>
 #include <map>
 #include <random>
+#include <string>
 #include <vector>
 
 #include "axi_mem.h"
@@ -14,21 +15,29 @@
 
 namespace kudu_tb {
 
-// A status record as it sits in memory (specification section 5.4).
+// A status record as it sits in memory (specification section 5.4): four words.
 struct StatusRec {
   uint32_t tag = 0;
   uint32_t pulse_count = 0;
-  uint16_t flags = 0;
+  uint32_t flags = 0;
   uint16_t abort_index = 0;
   uint16_t sat_count = 0;
   uint16_t ignored_trigs = 0;
+  uint16_t emu_sat_count = 0;
+  uint32_t reserved = 0;
+  uint32_t peak_drive_sq = 0;
+  uint32_t peak_field_sq = 0;
   bool operator==(const StatusRec& other) const {
     return tag == other.tag && pulse_count == other.pulse_count && flags == other.flags &&
            abort_index == other.abort_index && sat_count == other.sat_count &&
-           ignored_trigs == other.ignored_trigs;
+           ignored_trigs == other.ignored_trigs && emu_sat_count == other.emu_sat_count &&
+           reserved == other.reserved && peak_drive_sq == other.peak_drive_sq &&
+           peak_field_sq == other.peak_field_sq;
   }
   bool operator!=(const StatusRec& other) const { return !(*this == other); }
 };
+// Field by field, for messages.
+std::string status_text(const StatusRec& rec);
 
 // One version of a descriptor the host has put (or is putting) in memory.
 struct DescVersion {
@@ -45,6 +54,7 @@ class Host {
   // Canary: neither lane is the sign extension of an 18-bit value, so no
   // capture or status word the block writes can look like it.
   static constexpr uint64_t kCanary = 0xA5C3F00DA5C3F00Dull;
+  static constexpr uint64_t kStatusWords = 4;  // the record is 32 bytes, 32-byte aligned
 
   Host(AxiMem& mem, uint32_t seed) : mem_(mem), rng_(seed) {}
 

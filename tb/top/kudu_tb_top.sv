@@ -1,5 +1,7 @@
 // Simulation wrapper of kudu_llrf for the C++ Verilator harness: default AXI struct types,
-// every struct port flattened to plain ports, parameters passed through.
+// every struct port flattened to plain ports, parameters passed through. With KUDU_GATE_LEVEL
+// defined it wraps the synthesized netlist instead, whose struct ports are plain packed vectors
+// and whose parameters are fixed at kudu_llrf's defaults.
 module kudu_tb_top #(
     parameter int unsigned DATA_W      = 18,
     parameter int unsigned STATE_W     = 32,
@@ -21,6 +23,7 @@ module kudu_tb_top #(
     input  logic        [                         2:0] cfg_rd_prot_i,
     input  logic        [                         3:0] cfg_wr_cache_i,
     input  logic        [                         2:0] cfg_wr_prot_i,
+    input  logic        [                         3:0] cfg_adc_delay_i,
     input  logic                                       trig_i,
     input  logic                                       interlock_i,
     output logic                                       adc_strobe_o,
@@ -83,23 +86,57 @@ module kudu_tb_top #(
     // status_o, field by field
     output logic        [                        31:0] status_tag_o,
     output logic        [                        31:0] status_pulse_count_o,
-    output logic        [                        15:0] status_flags_o,
+    output logic        [                        31:0] status_flags_o,
     output logic        [                        15:0] status_abort_index_o,
     output logic        [                        15:0] status_sat_count_o,
     output logic        [                        15:0] status_ignored_trigs_o,
+    output logic        [                        15:0] status_emu_sat_count_o,
+    output logic        [                        31:0] status_reserved_o,
+    output logic        [                        31:0] status_peak_drive_sq_o,
+    output logic        [                        31:0] status_peak_field_sq_o,
     output logic                                       status_written_o,
     output logic                                       status_wr_err_o,
+    // Monitor port
+    output logic                                       mon_valid_o,
+    output logic signed [                  DATA_W-1:0] mon_u_i_o,
+    output logic signed [                  DATA_W-1:0] mon_u_q_o,
+    output logic signed [                  DATA_W-1:0] mon_v_i_o,
+    output logic signed [                  DATA_W-1:0] mon_v_q_o,
+    output logic        [                        15:0] mon_index_o,
+    output logic        [                         1:0] mon_phase_o,
+    output logic                                       mon_first_o,
+    output logic                                       mon_last_o,
     // Elaborated parameters, so the harness times itself on the build it runs
     output logic        [                        31:0] param_sample_div_o,
     output logic        [                        31:0] param_max_samples_o,
     output logic        [                        31:0] param_burst_len_o
 );
 
-  kudu_pkg::cfg_t     cfg;
-  kudu_pkg::axi_req_t axi_req;
-  kudu_pkg::axi_rsp_t axi_rsp;
-  kudu_pkg::status_t  status;
-  kudu_pkg::phase_e   phase;
+  kudu_pkg::cfg_t                                      cfg;
+  kudu_pkg::axi_req_t                                  axi_req;
+  kudu_pkg::axi_rsp_t                                  axi_rsp;
+  kudu_pkg::status_t                                   status;
+
+  // The block is connected through plain vectors in both builds: the netlist keeps the
+  // packed layout of each struct, so a packed struct maps onto its port vector bit for bit.
+  logic               [    $bits(kudu_pkg::cfg_t)-1:0] cfg_bits;
+  logic               [$bits(kudu_pkg::axi_req_t)-1:0] axi_req_bits;
+  logic               [$bits(kudu_pkg::axi_rsp_t)-1:0] axi_rsp_bits;
+  logic               [ $bits(kudu_pkg::status_t)-1:0] status_bits;
+  logic               [                           3:0] phase_bits;
+
+`ifdef KUDU_GATE_LEVEL
+  // The netlist was built with kudu_llrf's default parameters; a harness build that
+  // asks for others would time itself against values the netlist does not have.
+  localparam int unsigned NetlistDataW = 18;
+  localparam int unsigned NetlistMaxSamples = 4096;
+  localparam int unsigned NetlistSampleDiv = 500;
+  localparam int unsigned NetlistBurstLen = 8;
+  if (DATA_W != NetlistDataW || MAX_SAMPLES != NetlistMaxSamples ||
+      SAMPLE_DIV != NetlistSampleDiv || BURST_LEN != NetlistBurstLen) begin : g_bad_gl_params
+    $fatal(1, "kudu_tb_top: the gate-level netlist has the default parameters only");
+  end
+`endif
 
   assign cfg.enable = cfg_enable_i;
   assign cfg.irq_en = cfg_irq_en_i;
@@ -109,7 +146,46 @@ module kudu_tb_top #(
   assign cfg.rd_prot = cfg_rd_prot_i;
   assign cfg.wr_cache = cfg_wr_cache_i;
   assign cfg.wr_prot = cfg_wr_prot_i;
+  assign cfg.adc_delay = cfg_adc_delay_i;
+  assign cfg_bits = cfg;
 
+`ifdef KUDU_GATE_LEVEL
+  // The netlist: no parameters, struct ports as plain vectors.
+  kudu_llrf u_llrf (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_bits),
+      .trig_i       (trig_i),
+      .interlock_i  (interlock_i),
+      .adc_strobe_o (adc_strobe_o),
+      .adc_data_i   (adc_data_i),
+      .dac_update_o (dac_update_o),
+      .dac_i_o      (dac_i_o),
+      .dac_q_o      (dac_q_o),
+      .ext_drive_i_i(ext_drive_i_i),
+      .ext_drive_q_i(ext_drive_q_i),
+      .emu_if_o     (emu_if_o),
+      .emu_v_valid_o(emu_v_valid_o),
+      .emu_v_i_o    (emu_v_i_o),
+      .emu_v_q_o    (emu_v_q_o),
+      .axi_req_o    (axi_req_bits),
+      .axi_rsp_i    (axi_rsp_bits),
+      .irq_o        (irq_o),
+      .irq_ack_i    (irq_ack_i),
+      .busy_o       (busy_o),
+      .phase_o      (phase_bits),
+      .status_o     (status_bits),
+      .mon_valid_o  (mon_valid_o),
+      .mon_u_i_o    (mon_u_i_o),
+      .mon_u_q_o    (mon_u_q_o),
+      .mon_v_i_o    (mon_v_i_o),
+      .mon_v_q_o    (mon_v_q_o),
+      .mon_index_o  (mon_index_o),
+      .mon_phase_o  (mon_phase_o),
+      .mon_first_o  (mon_first_o),
+      .mon_last_o   (mon_last_o)
+  );
+`else
   kudu_llrf #(
       .DATA_W     (DATA_W),
       .STATE_W    (STATE_W),
@@ -124,7 +200,7 @@ module kudu_tb_top #(
   ) u_llrf (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .cfg_i        (cfg),
+      .cfg_i        (cfg_bits),
       .trig_i       (trig_i),
       .interlock_i  (interlock_i),
       .adc_strobe_o (adc_strobe_o),
@@ -138,14 +214,28 @@ module kudu_tb_top #(
       .emu_v_valid_o(emu_v_valid_o),
       .emu_v_i_o    (emu_v_i_o),
       .emu_v_q_o    (emu_v_q_o),
-      .axi_req_o    (axi_req),
-      .axi_rsp_i    (axi_rsp),
+      .axi_req_o    (axi_req_bits),
+      .axi_rsp_i    (axi_rsp_bits),
       .irq_o        (irq_o),
       .irq_ack_i    (irq_ack_i),
       .busy_o       (busy_o),
-      .phase_o      (phase),
-      .status_o     (status)
+      .phase_o      (phase_bits),
+      .status_o     (status_bits),
+      .mon_valid_o  (mon_valid_o),
+      .mon_u_i_o    (mon_u_i_o),
+      .mon_u_q_o    (mon_u_q_o),
+      .mon_v_i_o    (mon_v_i_o),
+      .mon_v_q_o    (mon_v_q_o),
+      .mon_index_o  (mon_index_o),
+      .mon_phase_o  (mon_phase_o),
+      .mon_first_o  (mon_first_o),
+      .mon_last_o   (mon_last_o)
   );
+`endif
+
+  assign axi_req = axi_req_bits;
+  assign status = status_bits;
+  assign phase_o = phase_bits;
 
   assign aw_id_o = axi_req.aw.id;
   assign aw_addr_o = axi_req.aw.addr;
@@ -185,14 +275,18 @@ module kudu_tb_top #(
   assign axi_rsp.r.resp = r_resp_i;
   assign axi_rsp.r.last = r_last_i;
   assign axi_rsp.r_valid = r_valid_i;
+  assign axi_rsp_bits = axi_rsp;
 
-  assign phase_o = phase;
   assign status_tag_o = status.rec.tag;
   assign status_pulse_count_o = status.rec.pulse_count;
   assign status_flags_o = status.rec.flags;
   assign status_abort_index_o = status.rec.abort_index;
   assign status_sat_count_o = status.rec.sat_count;
   assign status_ignored_trigs_o = status.rec.ignored_trigs;
+  assign status_emu_sat_count_o = status.rec.emu_sat_count;
+  assign status_reserved_o = status.rec.reserved;
+  assign status_peak_drive_sq_o = status.rec.peak_drive_sq;
+  assign status_peak_field_sq_o = status.rec.peak_field_sq;
   assign status_written_o = status.written;
   assign status_wr_err_o = status.wr_err;
 

@@ -1,18 +1,30 @@
-// Scoreboard of the kudu-llrf harness (see scoreboard.h).
+// Scoreboard and pulse predictor of the kudu-llrf harness (see scoreboard.h).
 #include "scoreboard.h"
 
 #include <algorithm>
 #include <cstdio>
+#include <limits>
 
 namespace kudu_tb {
 
 namespace {
 
-// Entries of the capture FIFO (section 9): what an abort can discard.
-constexpr int64_t kCaptureFifoDepth = 16;
-constexpr int kMaxMessages = 40;
+constexpr int kMaxMessages = 60;
 constexpr uint32_t kCountMax = 0xffff;    // 16-bit saturating status counters
 constexpr int kCaptureMargin = 8;         // words after each buffer that must stay untouched
+constexpr int kDescBeats = 16;            // the descriptor is one 16-beat burst
+constexpr int kDescRefetches = 3;         // re-fetches after the first read (5.1)
+constexpr int kFifoDepth = 16;            // prefetch and capture FIFO entries (9)
+constexpr int kPrimeEntries = 17;         // staging register and 16 FIFO entries (8.1)
+constexpr int kEmuUpdateLimit = 64;       // DAC update to the emulator's result (6.4)
+constexpr uint64_t kNever = std::numeric_limits<uint64_t>::max();
+// Internal latencies the specification leaves to the design: an outcome that hangs on one of
+// them is left undecided and the case has to move its event away.
+constexpr uint64_t kFetchDoneMax = 6;     // last descriptor beat to the fetch's done strobe
+constexpr uint64_t kAcceptMax = 8;        // last descriptor beat to acceptance
+constexpr uint64_t kPrimeSlack = 4;       // table beat to the prefetch's primed flag
+constexpr uint64_t kLandSlack = 4;        // table beat to the staging register
+constexpr uint64_t kAcceptBeforePreTick = 2;  // acceptance at least two cycles before (8.1)
 
 std::string cplx_str(const kudu::Cplx& value) {
   return "(" + std::to_string(value.re) + ", " + std::to_string(value.im) + ")";
@@ -34,18 +46,493 @@ int role_phase(kudu::Role role) {
 }
 
 bool run_phase(int phase) { return phase == kPhFill || phase == kPhFlattop || phase == kPhDecay; }
+
+const char* const kFlagNameList[] = {
+    "done",     "skipped",  "aborted",      "addr_err",  "desc_bus_err", "torn",
+    "len_err",  "align_err", "late_start",  "underrun",  "rd_err",       "wr_err",
+    "cap_overflow", "interlock", "trig_ignored", "saturated", "emu_state_sat", "emu_out_sat"};
+constexpr int kFlagNames = sizeof kFlagNameList / sizeof kFlagNameList[0];
+
+MonObs mon_of(const kudu::TickOut& out) {
+  MonObs mon;
+  mon.u = out.mon_u;
+  mon.v = out.mon_v;
+  mon.index = out.mon_index;
+  mon.phase = out.mon_phase;
+  mon.first = out.mon_first;
+  mon.last = out.mon_last;
+  return mon;
+}
+
+std::string mon_str(const MonObs& mon) {
+  return "u " + cplx_str(mon.u) + " v " + cplx_str(mon.v) + " index " +
+         std::to_string(mon.index) + " phase " + std::to_string(mon.phase) + " first " +
+         std::to_string(mon.first) + " last " + std::to_string(mon.last);
+}
+
 }  // namespace
 
+std::string flag_names(uint32_t flags) {
+  std::string text;
+  for (int bit = 0; bit < 32; ++bit) {
+    if ((flags & (1u << bit)) == 0) continue;
+    if (!text.empty()) text += "+";
+    text += bit < kFlagNames ? kFlagNameList[bit] : ("bit" + std::to_string(bit));
+  }
+  return text.empty() ? "none" : text;
+}
+
+bool parse_flag_names(const std::string& text, uint32_t* flags) {
+  *flags = 0;
+  size_t start = 0;
+  while (start <= text.size()) {
+    const size_t end = std::min(text.find('+', start), text.size());
+    const std::string name = text.substr(start, end - start);
+    bool found = false;
+    for (int bit = 0; bit < kFlagNames; ++bit) {
+      if (name == kFlagNameList[bit]) {
+        *flags |= 1u << bit;
+        found = true;
+      }
+    }
+    if (!found) return false;
+    start = end + 1;
+  }
+  return true;
+}
+
+// ---------------------------------------------------------------------------
+// Predictor
+// ---------------------------------------------------------------------------
+Predictor::Predictor(int sample_div, int max_samples, int data_w)
+    : div_(sample_div), max_samples_(max_samples), data_w_(data_w) {}
+
+void Predictor::begin(Pulse* pulse, bool addr_err) {
+  pulse_ = pulse;
+  addr_err_ = addr_err;
+  delay_ = static_cast<int>(std::min<uint32_t>(pulse->cfg_adc_delay, 14));
+  reads_.clear();
+  have_desc_ = false;
+  desc_ = kudu::Descriptor{};
+  for (auto& stream : land_) stream.clear();
+  rd_err_ = wr_err_ = false;
+  rd_err_cycle_ = wr_err_cycle_ = 0;
+  frees_.clear();
+  interlock_ = false;
+  interlock_cycle_ = 0;
+  status_b_ = false;
+  status_resp_ = 0;
+  unexpected_reads_ = 0;
+  load_decided_ = false;
+  loads_ = false;
+}
+
+uint64_t Predictor::tick(int64_t index) const {
+  return pulse_->first_tick_cycle + static_cast<uint64_t>(index * div_);
+}
+
+int Predictor::stream_of(uint64_t addr, uint32_t* entry) const {
+  const uint64_t bytes = 8ull * desc_.n_tab();
+  const uint64_t bases[3] = {desc_.sp_base, desc_.gain_base, desc_.ff_base};
+  const bool used[3] = {desc_.fb_en, desc_.fb_en, desc_.ff_en};
+  for (int stream = 0; stream < 3; ++stream) {
+    if (used[stream] && addr >= bases[stream] && addr < bases[stream] + bytes &&
+        (addr - bases[stream]) % 8 == 0) {
+      *entry = static_cast<uint32_t>((addr - bases[stream]) / 8);
+      return stream;
+    }
+  }
+  return -1;
+}
+
+uint64_t Predictor::landed(uint32_t entry) const {
+  const bool used[3] = {desc_.fb_en, desc_.fb_en, desc_.ff_en};
+  uint64_t last = 0;
+  for (int stream = 0; stream < 3; ++stream) {
+    if (!used[stream]) continue;
+    if (entry >= land_[stream].size() || land_[stream][entry] == 0) return 0;
+    last = std::max(last, land_[stream][entry]);
+  }
+  return last;
+}
+
+void Predictor::on_event(const AxiEvent& event) {
+  if (pulse_ == nullptr) return;
+  const uint64_t desc_addr = pulse_->desc_addr;
+  switch (event.kind) {
+    case AxiEvent::ArAccept:
+      if (event.addr == desc_addr && event.len == kDescBeats - 1) reads_.push_back(Read{});
+      break;
+    case AxiEvent::RBeat: {
+      if (event.addr >= desc_addr && event.addr < desc_addr + 8 * kDescBeats && !reads_.empty() &&
+          reads_.back().beats < kDescBeats) {
+        Read& read = reads_.back();
+        const int word = static_cast<int>((event.addr - desc_addr) / 8);
+        if (word == read.beats) {
+          read.words[word] = event.data;
+          read.err = read.err || event.resp != AxiMem::kRespOkay;
+          ++read.beats;
+          read.last_cycle = event.cycle;
+          if (read.beats == kDescBeats) {
+            desc_ = kudu::decode_descriptor(read.words, kudu::Config{data_w_, 32});
+            have_desc_ = true;
+          }
+        }
+        break;
+      }
+      uint32_t entry = 0;
+      const int stream = have_desc_ ? stream_of(event.addr, &entry) : -1;
+      if (stream < 0) {
+        ++unexpected_reads_;
+        break;
+      }
+      if (land_[stream].size() <= entry) land_[stream].resize(entry + 1, 0);
+      land_[stream][entry] = event.cycle;
+      if (event.resp != AxiMem::kRespOkay && !rd_err_) {
+        rd_err_ = true;
+        rd_err_cycle_ = event.cycle;
+      }
+      break;
+    }
+    case AxiEvent::WBeat: {
+      if (!have_desc_ || !event.last) break;
+      const uint64_t v_lo = desc_.vcap_base, v_hi = v_lo + 8ull * desc_.n_all();
+      if (event.addr >= v_lo && event.addr < v_hi) {
+        frees_.push_back({event.cycle, static_cast<int>(event.len) + 1});
+      }
+      break;
+    }
+    case AxiEvent::BResp: {
+      if (!have_desc_) break;
+      if (event.addr == desc_.status_base) {
+        status_b_ = true;
+        status_resp_ = event.resp;
+        break;
+      }
+      const uint64_t words = desc_.n_all();
+      const bool capture = (event.addr >= desc_.ucap_base &&
+                            event.addr < desc_.ucap_base + 8 * words) ||
+                           (event.addr >= desc_.vcap_base && event.addr < desc_.vcap_base + 8 * words);
+      if (capture && event.resp != AxiMem::kRespOkay && !wr_err_) {
+        wr_err_ = true;
+        wr_err_cycle_ = event.cycle;
+      }
+      break;
+    }
+    case AxiEvent::AwAccept:
+      break;
+  }
+}
+
+void Predictor::on_interlock(uint64_t cycle) {
+  if (pulse_ == nullptr || interlock_) return;
+  interlock_ = true;
+  interlock_cycle_ = cycle;
+}
+
+void Predictor::undecided(Prediction& pred, const std::string& why) const {
+  if (pred.decided) pred.why_undecided = why;
+  pred.decided = false;
+}
+
+void Predictor::decide_load(uint64_t cycle) {
+  if (pulse_ == nullptr || load_decided_ || cycle < pulse_->first_tick_cycle) return;
+  Prediction pred;
+  evaluate(pred, true);
+  load_decided_ = true;
+  loads_ = pred.loaded;
+}
+
+Prediction Predictor::finish() {
+  Prediction pred;
+  evaluate(pred, false);
+  if (load_decided_ && loads_ != pred.loaded) {
+    pred.block_errors.push_back("harness: the load decision changed after the first tick");
+  }
+  if (unexpected_reads_ > 0) {
+    pred.block_errors.push_back(std::to_string(unexpected_reads_) +
+                                " R beats outside the descriptor and the pulse's used tables");
+  }
+  return pred;
+}
+
+void Predictor::evaluate(Prediction& pred, bool up_to_load) const {
+  pred = Prediction{};
+  pred.adc_delay = delay_;
+  pred.latency = kudu::ctrl_latency(delay_);
+  pred.status_b = status_b_;
+  pred.status_resp = status_resp_;
+  if (addr_err_) {
+    pred.addr_err = true;
+    pred.flags = kFlagSkipped | kFlagAddrErr;
+    if (!reads_.empty()) pred.block_errors.push_back("descriptor read after an address error");
+    return;
+  }
+  const uint64_t first_tick = pulse_->first_tick_cycle;
+  const uint64_t pre_tick = first_tick - 1;
+  const uint64_t interlock_seen =
+      interlock_ ? static_cast<uint64_t>(kudu::abort_seen_cycle(
+                       kudu::AbortCause::Interlock, static_cast<int64_t>(interlock_cycle_)))
+                 : kNever;
+
+  // The fetch: up to four reads; an abort seen while a read is in flight lets it finish and
+  // the fetch then ends with an empty result (8.1).
+  bool ended = false;
+  int ended_read = -1;
+  for (size_t index = 0; index < reads_.size(); ++index) {
+    const Read& read = reads_[index];
+    pred.reads = static_cast<int>(index + 1);
+    if (read.beats < kDescBeats) break;
+    const uint64_t last = read.last_cycle;
+    if (interlock_seen <= last || pre_tick <= last) break;
+    if (interlock_seen < last + kFetchDoneMax) {
+      undecided(pred, "interlock seen within " + std::to_string(kFetchDoneMax) +
+                          " cycles of the descriptor's last beat");
+    }
+    const bool equal = static_cast<uint32_t>(read.words[0]) == static_cast<uint32_t>(read.words[15]);
+    if (read.err || equal || index == kDescRefetches) {
+      ended = true;
+      ended_read = static_cast<int>(index);
+      break;
+    }
+    if (index + 1 == reads_.size()) {
+      // Tags unequal: a re-fetch is due, unless the pulse was cut first.
+      if (interlock_seen > last + kFetchDoneMax && pre_tick > last + kFetchDoneMax) {
+        pred.block_errors.push_back("tags unequal but no re-fetch (5.1)");
+      }
+    }
+  }
+  if (reads_.size() > static_cast<size_t>(kDescRefetches + 1)) {
+    pred.block_errors.push_back("more than " + std::to_string(kDescRefetches + 1) +
+                                " descriptor reads");
+  }
+  if (reads_.empty()) {
+    if (interlock_seen == kNever && pre_tick > pulse_->trig_cycle + 64) {
+      pred.block_errors.push_back("no descriptor read after the trigger");
+    }
+  }
+  if (!ended) {
+    // Cut by an abort before any fetch result: late start or interlock, abort index 0.
+    pred.aborted = true;
+    pred.abort_index = 0;
+    if (interlock_seen < pre_tick) {
+      pred.cause = "interlock";
+      pred.flags = kFlagAborted | kFlagInterlock;
+      pred.event_cycle = interlock_cycle_;
+      pred.seen_cycle = interlock_seen;
+    } else {
+      if (interlock_seen == pre_tick) undecided(pred, "interlock seen at the pre-tick");
+      pred.cause = "late_start";
+      pred.flags = kFlagAborted | kFlagLateStart;
+      pred.event_cycle = pre_tick;
+      pred.seen_cycle = pre_tick;
+    }
+    return;
+  }
+  const Read& final_read = reads_[ended_read];
+  const uint64_t fetch_end = final_read.last_cycle;
+  pred.fetch_ended = true;
+  pred.desc = kudu::decode_descriptor(final_read.words, kudu::Config{data_w_, 32});
+  pred.tag = static_cast<uint32_t>(final_read.words[0]);
+  const bool equal =
+      static_cast<uint32_t>(final_read.words[0]) == static_cast<uint32_t>(final_read.words[15]);
+  pred.result = kudu::validate_descriptor(pred.desc, max_samples_, 32);
+  pred.result.bus_err = final_read.err;
+  pred.result.torn = !final_read.err && !equal;
+  if (!pred.result.ok()) {
+    pred.flags = kFlagSkipped;
+    if (pred.result.bus_err) {
+      pred.flags |= kFlagDescBusErr;
+    } else if (pred.result.torn) {
+      pred.flags |= kFlagTorn;
+    } else {
+      if (pred.result.len_err) pred.flags |= kFlagLenErr;
+      if (pred.result.align_err) pred.flags |= kFlagAlignErr;
+      pred.record = pred.result.status_ok;
+    }
+    return;
+  }
+  pred.record = pred.result.status_ok;
+
+  // Accepted: the pre-tick check needs acceptance two cycles before it, and 17 entries landed.
+  if (fetch_end + kAcceptMax + kAcceptBeforePreTick > pre_tick) {
+    undecided(pred, "descriptor accepted within " + std::to_string(kAcceptMax) +
+                        " cycles of the pre-tick check's deadline");
+  }
+  const uint64_t rd_err_seen =
+      rd_err_ ? static_cast<uint64_t>(kudu::abort_seen_cycle(
+                    kudu::AbortCause::RdErr, static_cast<int64_t>(rd_err_cycle_)))
+              : kNever;
+  const uint64_t early = std::min(interlock_seen, rd_err_seen);
+  if (early == pre_tick) undecided(pred, "abort cause seen in the pre-tick cycle");
+  if (early < pre_tick) {
+    pred.aborted = true;
+    pred.abort_index = 0;
+    if (interlock_seen == early) {
+      pred.flags |= kFlagAborted | kFlagInterlock;
+      pred.cause = "interlock";
+      pred.event_cycle = interlock_cycle_;
+    }
+    if (rd_err_seen == early) {
+      pred.flags |= kFlagAborted | kFlagRdErr;
+      pred.cause = pred.cause.empty() ? "rd_err" : pred.cause + "+rd_err";
+      pred.event_cycle = rd_err_cycle_;
+    }
+    pred.seen_cycle = early;
+    if (rd_err_) pred.flags |= kFlagRdErr;
+    return;
+  }
+  const bool streams = pred.desc.fb_en || pred.desc.ff_en;
+  const uint32_t n_tab = pred.desc.n_tab();
+  const uint32_t need = streams ? std::min<uint32_t>(kPrimeEntries, n_tab) : 0;
+  // landed() reads desc_, which is the same read's decode once the fetch has ended.
+  bool primed = true;
+  for (uint32_t entry = 0; entry < need; ++entry) {
+    const uint64_t when = landed(entry);
+    if (when == 0 || when >= pre_tick) {
+      primed = false;
+      break;
+    }
+    if (when + kPrimeSlack > pre_tick) {
+      undecided(pred, "table entry " + std::to_string(entry) + " landed within " +
+                          std::to_string(kPrimeSlack) + " cycles of the pre-tick");
+    }
+  }
+  if (!primed) {
+    pred.aborted = true;
+    pred.abort_index = 0;
+    pred.cause = "late_start";
+    pred.flags = kFlagAborted | kFlagLateStart;
+    pred.event_cycle = pre_tick;
+    pred.seen_cycle = pre_tick;
+    if (rd_err_) pred.flags |= kFlagRdErr;
+    return;
+  }
+  pred.loaded = true;
+  if (up_to_load) return;
+
+  // The run: the first cause seen decides; its sample by the decision cycles of 8.1.
+  const uint32_t n_all = pred.desc.n_all();
+  const int latency = pred.latency;
+  const uint64_t last_update = tick(static_cast<int64_t>(n_all) - 1) + latency;
+  const uint64_t wr_err_seen =
+      wr_err_ ? static_cast<uint64_t>(kudu::abort_seen_cycle(
+                    kudu::AbortCause::WrErr, static_cast<int64_t>(wr_err_cycle_)))
+              : kNever;
+  uint64_t best = std::min({interlock_seen, rd_err_seen, wr_err_seen});
+  uint32_t best_flags = 0;
+  std::string best_cause;
+  uint64_t best_event = 0;
+  if (best != kNever) {
+    if (interlock_seen == best) {
+      best_flags |= kFlagInterlock;
+      best_cause = "interlock";
+      best_event = interlock_cycle_;
+    }
+    if (rd_err_seen == best) {
+      best_flags |= kFlagRdErr;
+      best_cause += best_cause.empty() ? "rd_err" : "+rd_err";
+      best_event = rd_err_cycle_;
+    }
+    if (wr_err_seen == best) {
+      best_flags |= kFlagWrErr;
+      best_cause += best_cause.empty() ? "wr_err" : "+wr_err";
+      best_event = wr_err_cycle_;
+    }
+  }
+  int underrun_at = -1;
+  // Sample by sample: the underrun at the tick, then the overflow one cycle after the push.
+  int pushes = 0;
+  size_t free_index = 0;
+  int freed_strict = 0;
+  for (uint32_t index = 0; index < n_all; ++index) {
+    const uint64_t tick_cycle = tick(index);
+    if (tick_cycle >= best) break;
+    if (streams && index < n_tab) {
+      const uint64_t when = landed(index);
+      if (when == 0 || when >= tick_cycle) {
+        best = tick_cycle;
+        best_flags = kFlagUnderrun;
+        best_cause = "underrun";
+        best_event = tick_cycle;
+        underrun_at = static_cast<int>(index);
+        break;
+      }
+      if (when + kLandSlack > tick_cycle) {
+        undecided(pred, "table entry " + std::to_string(index) + " landed within " +
+                            std::to_string(kLandSlack) + " cycles of its tick");
+      }
+      if (index >= static_cast<uint32_t>(kPrimeEntries)) {
+        const int64_t slack = static_cast<int64_t>(tick_cycle - when);
+        if (pred.stall_slack < 0 || slack < pred.stall_slack) pred.stall_slack = slack;
+      }
+    }
+    if (pred.desc.cap_en) {
+      const uint64_t push = tick_cycle + latency;
+      while (free_index < frees_.size() && frees_[free_index].first < push) {
+        freed_strict += frees_[free_index].second;
+        ++free_index;
+      }
+      int freed_loose = freed_strict;
+      for (size_t later = free_index; later < frees_.size() && frees_[later].first == push; ++later) {
+        freed_loose += frees_[later].second;
+      }
+      const int occupancy_strict = pushes - freed_strict;
+      const int occupancy_loose = pushes - freed_loose;
+      const uint64_t seen = static_cast<uint64_t>(
+          kudu::abort_seen_cycle(kudu::AbortCause::CapOverflow, static_cast<int64_t>(push)));
+      if (occupancy_strict >= kFifoDepth && occupancy_loose >= kFifoDepth) {
+        if (seen < best) {
+          best = seen;
+          best_flags = kFlagCapOverflow;
+          best_cause = "cap_overflow";
+          best_event = push;
+        }
+        break;
+      }
+      if (occupancy_strict >= kFifoDepth) {
+        undecided(pred, "a v burst's last W beat in the cycle of a push into a full capture FIFO");
+      }
+      ++pushes;
+    }
+  }
+  if (best != kNever && best <= last_update) {
+    pred.aborted = true;
+    pred.flags = kFlagAborted | best_flags;
+    pred.cause = best_cause;
+    pred.event_cycle = best_event;
+    pred.seen_cycle = best;
+    if (underrun_at >= 0) {
+      pred.abort_index = underrun_at;
+    } else {
+      pred.abort_index = kudu::abort_index_for_cycle(static_cast<int64_t>(best),
+                                                     static_cast<int64_t>(first_tick), div_,
+                                                     delay_, static_cast<int>(n_all));
+    }
+  } else {
+    pred.flags = kFlagDone;
+  }
+  if (rd_err_) pred.flags |= kFlagRdErr;
+  if (wr_err_) pred.flags |= kFlagWrErr;
+}
+
+// ---------------------------------------------------------------------------
+// Scoreboard
+// ---------------------------------------------------------------------------
 Scoreboard::Scoreboard(const kudu::Config& cfg, Host& host, int sample_div)
-    : cfg_(cfg), host_(host), sample_div_(sample_div), model_(cfg) {}
+    : cfg_(cfg), host_(host), sample_div_(sample_div), model_(cfg),
+      latency_by_delay_(15, {1 << 30, -1}) {}
 
 void Scoreboard::error(uint64_t cycle, const std::string& what, Pulse* pulse) {
   ++errors_;
   if (pulse != nullptr) pulse->failed = true;
   if (messages_ < kMaxMessages) {
     ++messages_;
-    std::printf("ERROR cycle %llu%s: %s\n", static_cast<unsigned long long>(cycle),
-                pulse != nullptr ? (" pulse " + std::to_string(pulse->id)).c_str() : "",
+    const std::string where =
+        pulse != nullptr ? " pulse " + std::to_string(pulse->id) +
+                               (pulse->name.empty() ? "" : " (" + pulse->name + ")")
+                         : "";
+    std::printf("ERROR cycle %llu%s: %s\n", static_cast<unsigned long long>(cycle), where.c_str(),
                 what.c_str());
   } else if (messages_ == kMaxMessages) {
     ++messages_;
@@ -53,7 +540,12 @@ void Scoreboard::error(uint64_t cycle, const std::string& what, Pulse* pulse) {
   }
 }
 
-void Scoreboard::on_strobe(uint64_t cycle, int64_t adc, int64_t emu_if) {
+void Scoreboard::case_error(uint64_t cycle, const std::string& what, Pulse* pulse) {
+  if (pulse != nullptr) pulse->case_error = true;
+  error(cycle, "case error: " + what, pulse);
+}
+
+void Scoreboard::on_strobe(uint64_t cycle, int64_t adc, int64_t emu_if, int delay) {
   if (!ticks_.empty()) {
     TickObs& prev = ticks_.back();
     prev.complete = true;
@@ -65,11 +557,15 @@ void Scoreboard::on_strobe(uint64_t cycle, int64_t adc, int64_t emu_if) {
       error(prev.strobe_cycle, "tick had " + std::to_string(prev.emu_valids) +
                                    " emu_v_valid_o strobes before the next tick (want 1)");
     }
+    if (prev.mons > 1) {
+      error(prev.strobe_cycle, "tick had " + std::to_string(prev.mons) + " mon_valid_o strobes");
+    }
   }
   TickObs obs;
   obs.strobe_cycle = cycle;
   obs.adc = adc;
   obs.emu_if = emu_if;
+  obs.delay = delay;
   ticks_.push_back(obs);
   ++ticks_seen_;
   process();
@@ -88,6 +584,9 @@ void Scoreboard::on_update(uint64_t cycle, const kudu::Cplx& dac, const kudu::Cp
   const int latency = static_cast<int>(cycle - obs.strobe_cycle);
   latency_min_ = std::min(latency_min_, latency);
   latency_max_ = std::max(latency_max_, latency);
+  auto& by_delay = latency_by_delay_[std::min(obs.delay, 14)];
+  by_delay.first = std::min(by_delay.first, latency);
+  by_delay.second = std::max(by_delay.second, latency);
 }
 
 void Scoreboard::on_emu_valid(uint64_t cycle, const kudu::Cplx& emu_v) {
@@ -95,8 +594,21 @@ void Scoreboard::on_emu_valid(uint64_t cycle, const kudu::Cplx& emu_v) {
     error(cycle, "emu_v_valid_o before any adc_strobe_o");
     return;
   }
-  ++ticks_.back().emu_valids;
-  ticks_.back().emu_v = emu_v;
+  TickObs& obs = ticks_.back();
+  ++obs.emu_valids;
+  obs.emu_valid_cycle = cycle;
+  obs.emu_v = emu_v;
+}
+
+void Scoreboard::on_mon(uint64_t cycle, const MonObs& mon) {
+  if (ticks_.empty()) {
+    error(cycle, "mon_valid_o before any adc_strobe_o");
+    return;
+  }
+  TickObs& obs = ticks_.back();
+  ++obs.mons;
+  obs.mon_cycle = cycle;
+  obs.mon = mon;
 }
 
 void Scoreboard::on_mid(uint64_t /*cycle*/, int phase) {
@@ -104,18 +616,20 @@ void Scoreboard::on_mid(uint64_t /*cycle*/, int phase) {
 }
 
 Pulse& Scoreboard::on_trigger(uint64_t cycle, uint64_t last_strobe, uint32_t start_delay,
-                              uint64_t desc_addr, bool irq_en, const PulseExpect& expect) {
+                              uint64_t desc_addr, bool irq_en, uint32_t adc_delay,
+                              const PulseExpect& expect) {
   auto pulse = std::make_unique<Pulse>();
   pulse->id = ++pulse_ids_;
   pulse->trig_cycle = cycle;
   pulse->ticks_before = ticks_seen_;
   pulse->start_delay = start_delay;
-  // The first sample is the start_delay-th tick after the synchronized edge
-  // (0 acts as 1); the trigger is raised mid-sample, so no tick is ambiguous.
+  // The first sample is the start_delay-th tick after the synchronized edge (0 acts as 1);
+  // the trigger is raised mid-sample, so no tick is ambiguous.
   const uint32_t delay = std::max<uint32_t>(1, start_delay);
   pulse->first_tick_cycle = last_strobe + static_cast<uint64_t>(delay) * sample_div_;
   pulse->desc_addr = desc_addr;
   pulse->irq_en = irq_en;
+  pulse->cfg_adc_delay = adc_delay;
   pulse->expect = expect;
   pulse->pulse_count = ++pulse_count_;
   pulses_.push_back(std::move(pulse));
@@ -130,59 +644,88 @@ bool Scoreboard::in_error_range(const Pulse& pulse, uint64_t addr) const {
 }
 
 void Scoreboard::on_pulse_end(Pulse& pulse, uint64_t cycle, const StatusOut& status,
-                              uint64_t status_b_cycle, bool status_b_seen, uint64_t ar_total,
-                              uint64_t desc_reads) {
+                              uint64_t ar_total, uint64_t desc_reads) {
   pulse.ended = true;
   pulse.end_cycle = cycle;
   pulse.status = status;
-  const uint16_t flags = status.rec.flags;
-  const bool read_whole = (flags & (kFlagAddrErr | kFlagDescBusErr | kFlagTorn)) == 0;
-  if (read_whole) {
-    pulse.version = host_.version_by_tag(status.rec.tag);
-    // A late start before acceptance has no tag to name.
-    if (pulse.version == nullptr && (flags & kFlagLateStart) == 0) {
-      error(cycle, "status tag " + hex(status.rec.tag) + " names no descriptor version", &pulse);
-    }
-    if (pulse.version != nullptr && pulse.version->addr != pulse.desc_addr) {
-      error(cycle, "status tag names a descriptor at " + hex(pulse.version->addr) +
-                       ", the pulse read " + hex(pulse.desc_addr), &pulse);
-    }
-  }
-  if (pulse.version != nullptr) {
-    pulse.desc = pulse.version->desc;
+  const Prediction& pred = pulse.pred;
+  if (pred.fetch_ended) {
+    pulse.desc = pred.desc;
+    pulse.version = host_.version_by_tag(pred.tag);
     pulse.tables = host_.read_tables(pulse.desc);
     const uint64_t words = pulse.desc.n_all() + kCaptureMargin;
-    pulse.ucap.resize(words);
-    pulse.vcap.resize(words);
-    for (uint64_t index = 0; index < words; ++index) {
-      pulse.ucap[index] = host_.read_word(pulse.desc.ucap_base + 8 * index);
-      pulse.vcap[index] = host_.read_word(pulse.desc.vcap_base + 8 * index);
+    if (words < (1u << 20)) {
+      pulse.ucap.resize(words);
+      pulse.vcap.resize(words);
+      for (uint64_t index = 0; index < words; ++index) {
+        pulse.ucap[index] = host_.read_word(pulse.desc.ucap_base + 8 * index);
+        pulse.vcap[index] = host_.read_word(pulse.desc.vcap_base + 8 * index);
+      }
+      pulse.snap_taken = true;
     }
-    pulse.snap_taken = true;
   }
-  pulse.ran = pulse.version != nullptr && (flags & (kFlagSkipped | kFlagLateStart)) == 0;
+  pulse.ran = pred.loaded;
   if (verbose_) {
-    std::printf("INFO pulse %d trigger %llu end %llu tag %s flags %s abort %u sat %u written %d\n",
+    std::printf("INFO pulse %d trigger %llu end %llu predicted %s index %d (%s seen %llu) | "
+                "status_o %s written %d\n",
                 pulse.id, static_cast<unsigned long long>(pulse.trig_cycle),
-                static_cast<unsigned long long>(cycle), hex(status.rec.tag).c_str(),
-                hex(flags).c_str(), status.rec.abort_index, status.rec.sat_count, status.written);
+                static_cast<unsigned long long>(cycle), flag_names(pred.flags).c_str(),
+                pred.abort_index, pred.cause.c_str(),
+                static_cast<unsigned long long>(pred.seen_cycle),
+                status_text(status.rec).c_str(), status.written);
   }
-  check_status(pulse, status_b_cycle, status_b_seen, ar_total, desc_reads);
+  check_status(pulse, ar_total, desc_reads);
   process();
 }
 
-void Scoreboard::check_status(Pulse& pulse, uint64_t status_b_cycle, bool status_b_seen,
-                              uint64_t ar_total, uint64_t desc_reads) {
+void Scoreboard::check_status(Pulse& pulse, uint64_t ar_total, uint64_t desc_reads) {
   const StatusOut& status = pulse.status;
   const StatusRec& rec = status.rec;
+  const Prediction& pred = pulse.pred;
   const uint64_t cycle = pulse.end_cycle;
-  const uint16_t base = rec.flags & static_cast<uint16_t>(~kDerivedFlags);
-  if (std::find(pulse.expect.allowed.begin(), pulse.expect.allowed.end(), base) ==
-      pulse.expect.allowed.end()) {
+  if (!pred.decided) {
+    case_error(cycle, "the outcome is open by the specification: " + pred.why_undecided, &pulse);
+  }
+  for (const std::string& what : pred.block_errors) error(cycle, what, &pulse);
+
+  // The case's intent against the prediction.
+  if (!pulse.expect.allowed.empty() &&
+      std::find(pulse.expect.allowed.begin(), pulse.expect.allowed.end(), pred.flags) ==
+          pulse.expect.allowed.end()) {
     std::string allowed;
-    for (uint16_t flags : pulse.expect.allowed) allowed += " " + hex(flags);
-    error(cycle, "status flags " + hex(rec.flags) + " (without derived bits " + hex(base) +
-                     "), expected one of" + allowed, &pulse);
+    for (uint32_t flags : pulse.expect.allowed) allowed += " " + flag_names(flags);
+    case_error(cycle, "predicted flags " + flag_names(pred.flags) + " (" + pred.cause +
+                          "), the case wants one of" + allowed, &pulse);
+  }
+  if (pulse.expect.abort_index >= 0 && pred.abort_index != pulse.expect.abort_index) {
+    case_error(cycle, "predicted abort_index " + std::to_string(pred.abort_index) +
+                          ", the case wants " + std::to_string(pulse.expect.abort_index), &pulse);
+  }
+  const bool want_written = pred.record && pred.status_b && pred.status_resp == AxiMem::kRespOkay;
+  const bool want_wr_err = pred.record && pred.status_b && pred.status_resp != AxiMem::kRespOkay;
+  if (pulse.expect.written >= 0 && (pred.record ? 1 : 0) != pulse.expect.written) {
+    case_error(cycle, "predicted status record " + std::string(pred.record ? "" : "not ") +
+                          "written, the case wants the opposite", &pulse);
+  }
+
+  // The block against the prediction (5.4, 8.1, 8.2).
+  const uint32_t base = rec.flags & ~kDerivedFlags;
+  if (base != pred.flags) {
+    error(cycle, "status flags " + flag_names(base) + " (" + hex(rec.flags) + "), expected " +
+                     flag_names(pred.flags) + (pred.cause.empty() ? "" : " (" + pred.cause + ")") +
+                     " (spec 5.4, 8.2)", &pulse);
+  }
+  const int want_index = pred.aborted ? pred.abort_index : 0;
+  if (rec.abort_index != want_index) {
+    error(cycle, "abort_index " + std::to_string(rec.abort_index) + ", expected " +
+                     std::to_string(want_index) + " from the " + pred.cause + " event at cycle " +
+                     std::to_string(pred.event_cycle) + ", seen " +
+                     std::to_string(pred.seen_cycle) + ", first tick " +
+                     std::to_string(pulse.first_tick_cycle) + " (spec 8.1)", &pulse);
+  }
+  if (rec.tag != pred.tag) {
+    error(cycle, "status tag " + hex(rec.tag) + ", expected " + hex(pred.tag) +
+                     " (the tag read; spec 8.1)", &pulse);
   }
   const bool trig_flag = (rec.flags & kFlagTrigIgnored) != 0;
   if (trig_flag != (pulse.ignored > 0)) {
@@ -198,57 +741,24 @@ void Scoreboard::check_status(Pulse& pulse, uint64_t status_b_cycle, bool status
     error(cycle, "pulse_count " + std::to_string(rec.pulse_count) + ", expected " +
                      std::to_string(pulse.pulse_count), &pulse);
   }
-  const bool aborted = (rec.flags & kFlagAborted) != 0;
-  if (!aborted && rec.abort_index != 0) {
-    error(cycle, "abort_index " + std::to_string(rec.abort_index) + " without aborted", &pulse);
-  }
-  if (aborted && pulse.expect.abort_index >= 0 &&
-      rec.abort_index != static_cast<uint16_t>(pulse.expect.abort_index)) {
-    error(cycle, "abort_index " + std::to_string(rec.abort_index) + ", expected " +
-                     std::to_string(pulse.expect.abort_index), &pulse);
-  }
-  if (aborted && pulse.expect.abort_lo >= 0 &&
-      (rec.abort_index < pulse.expect.abort_lo || rec.abort_index > pulse.expect.abort_hi)) {
-    error(cycle, "abort_index " + std::to_string(rec.abort_index) + ", expected " +
-                     std::to_string(pulse.expect.abort_lo) + ".." +
-                     std::to_string(pulse.expect.abort_hi), &pulse);
-  }
-
-  int want_written = pulse.expect.written;
-  if (want_written < 0) {
-    const bool no_record = (rec.flags & (kFlagAddrErr | kFlagDescBusErr | kFlagTorn)) != 0;
-    want_written = (no_record || pulse.expect.status_base_bad || pulse.expect.status_wr_err) ? 0 : 1;
-  }
-  if (want_written != 2 && static_cast<int>(status.written) != want_written) {
+  if (rec.reserved != 0) error(cycle, "status reserved word not zero: " + hex(rec.reserved), &pulse);
+  if (status.written != want_written) {
     error(cycle, "status_o.written " + std::to_string(status.written) + ", expected " +
-                     std::to_string(want_written), &pulse);
+                     std::to_string(want_written) + (pred.record ? "" : " (no record due, 8.1)"),
+          &pulse);
   }
-  if (status.wr_err != pulse.expect.status_wr_err) {
+  if (status.wr_err != want_wr_err) {
     error(cycle, "status_o.wr_err " + std::to_string(status.wr_err) + ", expected " +
-                     std::to_string(pulse.expect.status_wr_err), &pulse);
+                     std::to_string(want_wr_err), &pulse);
   }
-  if (status.written && status.wr_err) error(cycle, "status_o written and wr_err both set", &pulse);
-  if ((status.written || status.wr_err) && !status_b_seen) {
-    error(cycle, "status_o reports a status write but no B response reached its address", &pulse);
+  if (pred.record && !pred.status_b) {
+    error(cycle, "no status record write answered for a pulse whose record is due", &pulse);
   }
-  if (status.written && status_b_seen && status_b_cycle >= cycle) {
+  if (!pred.record && pred.status_b) {
+    error(cycle, "a status record was written for a pulse whose record is not due (8.1)", &pulse);
+  }
+  if (pulse.status_b_seen && pulse.status_b_cycle >= cycle) {
     error(cycle, "status write answered after the pulse ended", &pulse);
-  }
-  if (pulse.version != nullptr && !pulse.expect.status_base_bad) {
-    const uint64_t status_base = pulse.desc.status_base;
-    if (status.written) {
-      const StatusRec in_memory = host_.read_status(status_base);
-      if (in_memory != rec) {
-        error(cycle, "status record in memory differs from status_o: memory tag " +
-                         hex(in_memory.tag) + " flags " + hex(in_memory.flags) + " count " +
-                         std::to_string(in_memory.pulse_count) + " abort " +
-                         std::to_string(in_memory.abort_index) + " sat " +
-                         std::to_string(in_memory.sat_count), &pulse);
-      }
-    } else if (!host_.status_is_canary(status_base)) {
-      error(cycle, "status record in memory changed though status_o says it was not written",
-            &pulse);
-    }
   }
   if (pulse.expect.no_reads && ar_total != pulse.ar_before) {
     error(cycle, "AXI reads issued for a pulse that must read nothing", &pulse);
@@ -263,33 +773,81 @@ void Scoreboard::check_status(Pulse& pulse, uint64_t status_b_cycle, bool status
 void Scoreboard::final_check(Pulse& pulse) {
   pulse.final_checked = true;
   const StatusRec& rec = pulse.status.rec;
+  const Prediction& pred = pulse.pred;
   const uint64_t cycle = pulse.end_cycle;
-  const uint32_t sat = pulse.armed ? std::min<uint32_t>(model_.sat_count(), kCountMax) : 0;
-  if (rec.sat_count != sat) {
-    error(cycle, "sat_count " + std::to_string(rec.sat_count) + ", model " + std::to_string(sat),
-          &pulse);
+  // The whole record from the prediction, the counts and the model's statistics (5.4, 6.8).
+  StatusRec want;
+  want.tag = pred.tag;
+  want.pulse_count = pulse.pulse_count;
+  want.abort_index = static_cast<uint16_t>(pred.aborted ? pred.abort_index : 0);
+  want.ignored_trigs = static_cast<uint16_t>(std::min<uint32_t>(pulse.ignored, kCountMax));
+  const bool ran = pulse.armed;
+  want.sat_count = static_cast<uint16_t>(ran ? std::min<uint32_t>(model_.sat_count(), kCountMax) : 0);
+  want.emu_sat_count =
+      static_cast<uint16_t>(ran ? std::min<uint32_t>(model_.emu_sat_count(), kCountMax) : 0);
+  want.peak_drive_sq = ran ? model_.peak_drive_sq() : 0;
+  want.peak_field_sq = ran ? model_.peak_field_sq() : 0;
+  want.reserved = 0;
+  want.flags = pred.flags;
+  if (pulse.ignored > 0) want.flags |= kFlagTrigIgnored;
+  if (want.sat_count > 0) want.flags |= kFlagSaturated;
+  if (ran && model_.emu_state_sat()) want.flags |= kFlagEmuStateSat;
+  if (ran && model_.emu_out_sat()) want.flags |= kFlagEmuOutSat;
+  ++records_checked_;
+  if (rec != want) {
+    error(cycle, "status_o record differs from the model (spec 5.4, 6.8):\n      got      " +
+                     status_text(rec) + "\n      expected " + status_text(want), &pulse);
   }
-  if (((rec.flags & kFlagSaturated) != 0) != (sat > 0)) {
-    error(cycle, "saturated flag does not match a model sat_count of " + std::to_string(sat),
-          &pulse);
+  const bool written = pulse.status.written || pulse.status.wr_err;
+  if (pred.fetch_ended && host_.in_memory(pred.desc.status_base, 32) &&
+      host_.canary_words(pred.desc.status_base) >= Host::kStatusWords) {
+    if (pulse.status.written) {
+      const StatusRec in_memory = host_.read_status(pred.desc.status_base);
+      if (in_memory != want) {
+        error(cycle, "status record in memory differs from the model:\n      memory   " +
+                         status_text(in_memory) + "\n      expected " + status_text(want), &pulse);
+      }
+    } else if (!written && !host_.status_is_canary(pred.desc.status_base)) {
+      error(cycle, "status record in memory changed though none was due or answered", &pulse);
+    }
   }
+  // The case's intent on saturation.
+  if (pulse.expect.sat >= 0 && (want.sat_count > 0) != (pulse.expect.sat > 0)) {
+    case_error(cycle, "model sat_count " + std::to_string(want.sat_count) +
+                          " does not match the case's saturation intent", &pulse);
+  }
+  if (pulse.expect.emu_state_sat >= 0 &&
+      ((want.flags & kFlagEmuStateSat) != 0) != (pulse.expect.emu_state_sat > 0)) {
+    case_error(cycle, "model emu_state_sat " +
+                          std::to_string((want.flags & kFlagEmuStateSat) != 0) +
+                          " does not match the case's intent", &pulse);
+  }
+  if (pulse.expect.emu_out_sat >= 0 &&
+      ((want.flags & kFlagEmuOutSat) != 0) != (pulse.expect.emu_out_sat > 0)) {
+    case_error(cycle, "model emu_out_sat " + std::to_string((want.flags & kFlagEmuOutSat) != 0) +
+                          " does not match the case's intent", &pulse);
+  }
+  check_capture(pulse);
+}
+
+void Scoreboard::check_capture(Pulse& pulse) {
   if (!pulse.snap_taken) return;
+  const uint64_t cycle = pulse.end_cycle;
   const kudu::Descriptor& desc = pulse.desc;
   const uint32_t n_all = desc.n_all();
-  const bool aborted = (rec.flags & kFlagAborted) != 0;
+  const bool aborted = pulse.pred.aborted;
   const uint64_t bases[2] = {desc.ucap_base, desc.vcap_base};
   const std::vector<uint64_t>* snaps[2] = {&pulse.ucap, &pulse.vcap};
   const char* names[2] = {"u", "v"};
   for (int buffer = 0; buffer < 2; ++buffer) {
     // A buffer beyond the memory model (an align_err case) cannot be written.
     if (!host_.in_memory(bases[buffer], 8ull * (n_all + kCaptureMargin))) continue;
-    // Only words the host prepared can be judged (a rejected descriptor may
-    // name lengths far beyond its buffer).
+    // Only words the host prepared can be judged (a rejected descriptor may name lengths far
+    // beyond its buffer).
     const uint64_t judged = std::min<uint64_t>(n_all + kCaptureMargin,
                                                host_.canary_words(bases[buffer]));
     if (judged < n_all + kCaptureMargin && pulse.armed) {
-      error(cycle, std::string("case error: ") + names[buffer] + " buffer smaller than the pulse",
-            &pulse);
+      case_error(cycle, std::string(names[buffer]) + " buffer smaller than the pulse", &pulse);
     }
     bool gap_seen = false;
     int64_t first_gap = -1;
@@ -327,14 +885,13 @@ void Scoreboard::final_check(Pulse& pulse) {
                          "] at " + hex(addr) + ": " + problem, &pulse);
       }
     }
-    // An abort discards only what still waits in the capture FIFO: every sample
-    // pushed before it is written, or among the last 16 (plus the one whose
-    // update met the abort).
-    const int64_t abort_index = pulse.status.rec.abort_index;
-    if (aborted && first_gap >= 0 && first_gap < abort_index - kCaptureFifoDepth - 1) {
+    // An abort discards only what still waits in the capture FIFO: every sample pushed before
+    // it is written, or among the last 16 (plus the one whose update met the abort).
+    const int64_t abort_index = pulse.pred.abort_index;
+    if (aborted && first_gap >= 0 && first_gap < abort_index - kFifoDepth - 1) {
       error(cycle, std::string("capture ") + names[buffer] + " stops at sample " +
                        std::to_string(first_gap) + ", more than the capture FIFO's " +
-                       std::to_string(kCaptureFifoDepth) + " before abort_index " +
+                       std::to_string(kFifoDepth) + " before abort_index " +
                        std::to_string(abort_index), &pulse);
     }
   }
@@ -349,16 +906,51 @@ void Scoreboard::check_tick(const TickObs& obs, const TickObs& next, const kudu:
     if (pulse != nullptr) ++pulse->mismatches;
     error(obs.strobe_cycle, where + what, pulse);
   };
+  const int want_latency = kudu::ctrl_latency(obs.delay);
+  if (obs.updates == 1 && static_cast<int>(obs.update_cycle - obs.strobe_cycle) != want_latency) {
+    mismatch("dac_update_o " + std::to_string(obs.update_cycle - obs.strobe_cycle) +
+             " cycles after adc_strobe_o, expected 18 + adc_delay = " +
+             std::to_string(want_latency) + " (spec 6.3)");
+  }
   if (obs.dac != out.dac) {
     mismatch("DAC at dac_update_o (cycle " + std::to_string(obs.update_cycle) + ") expected " +
-             cplx_str(out.dac) + " got " + cplx_str(obs.dac));
+             cplx_str(out.dac) + " got " + cplx_str(obs.dac) + " (spec 6.3)");
   }
   if (obs.emu_v != out.emu_v) {
-    mismatch("emu_v expected " + cplx_str(out.emu_v) + " got " + cplx_str(obs.emu_v));
+    mismatch("emu_v (cycle " + std::to_string(obs.emu_valid_cycle) + ") expected " +
+             cplx_str(out.emu_v) + " got " + cplx_str(obs.emu_v) + " (spec 6.4, 6.7)");
+  }
+  if (obs.emu_valids == 1 && obs.updates == 1 &&
+      (obs.emu_valid_cycle <= obs.update_cycle ||
+       obs.emu_valid_cycle - obs.update_cycle > static_cast<uint64_t>(kEmuUpdateLimit))) {
+    mismatch("emu_v_valid_o " + std::to_string(static_cast<int64_t>(obs.emu_valid_cycle) -
+                                               static_cast<int64_t>(obs.update_cycle)) +
+             " cycles after dac_update_o, limit 64 (spec 6.4)");
   }
   if (next.emu_if != out.emu_if_next) {
     mismatch("emu_if_o at the next tick expected " + std::to_string(out.emu_if_next) + " got " +
-             std::to_string(next.emu_if));
+             std::to_string(next.emu_if) + " (spec 6.6)");
+  }
+  // Monitor port (6.9): one valid the cycle after the update, for pulse samples only.
+  if (out.mon_valid) {
+    ++mon_checked_;
+    if (obs.mons != 1) {
+      mismatch("mon_valid_o " + std::to_string(obs.mons) + " times, expected once (spec 6.9)");
+    } else {
+      if (obs.mon_cycle != obs.update_cycle + 1) {
+        mismatch("mon_valid_o at cycle " + std::to_string(obs.mon_cycle) +
+                 ", expected the cycle after dac_update_o, " +
+                 std::to_string(obs.update_cycle + 1) + " (spec 6.9)");
+      }
+      const MonObs want = mon_of(out);
+      if (obs.mon != want) {
+        mismatch("monitor (cycle " + std::to_string(obs.mon_cycle) + ") expected " +
+                 mon_str(want) + " got " + mon_str(obs.mon) + " (spec 6.9)");
+      }
+    }
+  } else if (obs.mons != 0) {
+    mismatch("mon_valid_o for a sample that is not a running pulse sample (cycle " +
+             std::to_string(obs.mon_cycle) + ", spec 6.9)");
   }
   const bool running = out.index >= 0 && !out.aborted;
   if (running) {
@@ -366,9 +958,8 @@ void Scoreboard::check_tick(const TickObs& obs, const TickObs& next, const kudu:
     const int want = role_phase(out.role);
     if (obs.phase_mid != want) {
       // The last sample before an abort may see the abort before mid-sample.
-      const bool cut_next = pulse != nullptr && (pulse->status.rec.flags & kFlagAborted) != 0 &&
-                            out.index + 1 == pulse->status.rec.abort_index &&
-                            !run_phase(obs.phase_mid);
+      const bool cut_next = pulse != nullptr && pulse->pred.aborted &&
+                            out.index + 1 == pulse->pred.abort_index && !run_phase(obs.phase_mid);
       // After the last sample's DAC update the sequencer moves on to drain (8.1).
       const bool last_sample = pulse != nullptr &&
                                out.index + 1 == static_cast<int>(pulse->desc.n_all()) &&
@@ -395,10 +986,12 @@ void Scoreboard::process() {
     for (auto& owned : pulses_) {
       Pulse& pulse = *owned;
       if (pulse.marker_passed || pulse.cut_by_reset || pulse.ticks_before != ticks_run_) continue;
-      // The version a pulse runs is known only from its status: wait for it.
+      // The descriptor a pulse runs is known from the bus only once it is over: wait for it.
       if (!pulse.ended) return;
       pulse.marker_passed = true;
       current_ = &pulse;
+      // busy_o rose: the statistics of 6.8 clear.
+      model_.clear_stats();
       if (pulse.ran) {
         if (model_.pulse_running()) {
           error(pulse.trig_cycle, "pulse triggered while the model still runs the last one",
@@ -406,8 +999,8 @@ void Scoreboard::process() {
         } else {
           model_.arm_pulse(pulse.desc, pulse.tables,
                            static_cast<int>(std::max<uint32_t>(1, pulse.start_delay)));
-          if ((pulse.status.rec.flags & kFlagAborted) != 0) {
-            model_.abort_from(pulse.status.rec.abort_index);
+          if (pulse.pred.aborted) {
+            model_.abort_from(pulse.pred.abort_index, pulse.pred.abort_index == 0);
           }
           pulse.armed = true;
         }

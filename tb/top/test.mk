@@ -1,9 +1,11 @@
-# Top-level harness: kudu_tb_top (kudu_llrf) against the AXI4 memory model, the
-# host model and the bit-true model. Two builds: the default SAMPLE_DIV = 500
-# and a faster SAMPLE_DIV = 128 for the cases that do not need real time.
+# Top-level harness: kudu_tb_top (kudu_llrf) against the AXI4 memory model, the host model, the
+# ADC and cavity models and the bit-true model. Each run is a case file, tests/cases/<case>.case,
+# read at run time. Two builds: the default SAMPLE_DIV = 500 and a faster SAMPLE_DIV = 128 for
+# the cases that do not need real time.
 TOP_HARNESS_RTL := $(shell cat rtl/kudu_llrf.f) tb/top/kudu_tb_top.sv
 TOP_HARNESS_CPP := tb/top/harness.cpp tb/top/axi_mem.cpp tb/top/host.cpp tb/top/scoreboard.cpp \
   tb/model/kudu_model.cpp
+TOP_CASES := $(wildcard tests/cases/*.case tests/cases/*.params)
 
 TESTS += top_div500 top_div128
 top_div500_TOP := kudu_tb_top
@@ -16,36 +18,49 @@ top_div128_CPP := $(TOP_HARNESS_CPP)
 top_div128_VFLAGS := -GSAMPLE_DIV=128 -GMAX_SAMPLES=4096
 
 RUNS += top_closed_loop
-top_closed_loop_DEPS = $(BIN_top_div128)
+top_closed_loop_DEPS = $(BIN_top_div128) $(TOP_CASES)
 top_closed_loop_CMD = $(BIN_top_div128) $(VRUN_ARGS) +verilator+seed+101 +seed=101 +case=closed_loop
 
 RUNS += top_back_to_back
-top_back_to_back_DEPS = $(BIN_top_div128)
+top_back_to_back_DEPS = $(BIN_top_div128) $(TOP_CASES)
 top_back_to_back_CMD = $(BIN_top_div128) $(VRUN_ARGS) +verilator+seed+102 +seed=102 +case=back_to_back
 
 # The full MAX_SAMPLES pulse runs at the default SAMPLE_DIV, the rest at 128.
 RUNS += top_lengths
-top_lengths_DEPS = $(BIN_top_div128) $(BIN_top_div500)
+top_lengths_DEPS = $(BIN_top_div128) $(BIN_top_div500) $(TOP_CASES)
 top_lengths_CMD = $(BIN_top_div128) $(VRUN_ARGS) +verilator+seed+103 +seed=103 +case=lengths_short \
   && $(BIN_top_div500) $(VRUN_ARGS) +verilator+seed+104 +seed=104 +case=lengths_full
 
 RUNS += top_rewrites
-top_rewrites_DEPS = $(BIN_top_div128)
+top_rewrites_DEPS = $(BIN_top_div128) $(TOP_CASES)
 top_rewrites_CMD = $(BIN_top_div128) $(VRUN_ARGS) +verilator+seed+105 +seed=105 +case=rewrites
 
 # Read stalls are measured in microseconds, so at the default SAMPLE_DIV.
 RUNS += top_stall
-top_stall_DEPS = $(BIN_top_div500)
+top_stall_DEPS = $(BIN_top_div500) $(TOP_CASES)
 top_stall_CMD = $(BIN_top_div500) $(VRUN_ARGS) +verilator+seed+106 +seed=106 +case=stall
 
 RUNS += top_errors
-top_errors_DEPS = $(BIN_top_div128)
+top_errors_DEPS = $(BIN_top_div128) $(TOP_CASES)
 top_errors_CMD = $(BIN_top_div128) $(VRUN_ARGS) +verilator+seed+107 +seed=107 +case=errors
 
 RUNS += top_saturation
-top_saturation_DEPS = $(BIN_top_div128)
+top_saturation_DEPS = $(BIN_top_div128) $(TOP_CASES)
 top_saturation_CMD = $(BIN_top_div128) $(VRUN_ARGS) +verilator+seed+108 +seed=108 +case=saturation
 
 RUNS += top_reset
-top_reset_DEPS = $(BIN_top_div128)
+top_reset_DEPS = $(BIN_top_div128) $(TOP_CASES)
 top_reset_CMD = $(BIN_top_div128) $(VRUN_ARGS) +verilator+seed+109 +seed=109 +case=reset
+
+RUNS += top_exact_pole
+top_exact_pole_DEPS = $(BIN_top_div128) $(TOP_CASES)
+top_exact_pole_CMD = $(BIN_top_div128) $(VRUN_ARGS) +verilator+seed+110 +seed=110 +case=exact_pole
+
+# The delays 0, 7 and 14 against a pipelined ADC model fed by an external cavity in the loop.
+RUNS += top_adc_delay
+top_adc_delay_DEPS = $(BIN_top_div128) $(TOP_CASES)
+top_adc_delay_CMD = $(BIN_top_div128) $(VRUN_ARGS) +verilator+seed+111 +seed=111 +case=adc_delay
+
+RUNS += top_emu_sat
+top_emu_sat_DEPS = $(BIN_top_div128) $(TOP_CASES)
+top_emu_sat_CMD = $(BIN_top_div128) $(VRUN_ARGS) +verilator+seed+112 +seed=112 +case=emu_sat
