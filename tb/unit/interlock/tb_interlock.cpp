@@ -1,0 +1,609 @@
+// Unit test of kudu_interlock against kudu_il::Interlock, cycle for cycle:
+// each cause, limits exactly at and one below, run lengths N-1 and N, clears
+// while the condition holds and after it has gone, restarts, close spacing, a
+// settings swap at the boundary, reset in operation, seeded random traffic.
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <memory>
+#include <random>
+#include <string>
+
+#include "Vkudu_interlock_tb.h"
+#include "kudu_interlock_model.h"
+#include "unit_bench.h"
+#include "verilated.h"
+
+namespace {
+
+using kudu_il::Cfg;
+using kudu_il::Inputs;
+using kudu_il::Outputs;
+
+constexpr uint32_t kMask18 = (1u << 18) - 1;
+constexpr long kWatchdogCycles = 3000000;
+
+int32_t sign18(uint32_t raw) {
+  raw &= kMask18;
+  return (raw & (1u << 17)) ? static_cast<int32_t>(raw) - (1 << 18) : static_cast<int32_t>(raw);
+}
+
+class Bench {
+ public:
+  Bench(VerilatedContext* ctx, kudu_unit::Checker& checker, uint64_t seed)
+      : dut_(new Vkudu_interlock_tb(ctx)), checker_(checker), watchdog_(checker, kWatchdogCycles), scramble_(seed) {
+    dut_->clk_i = 0;
+    dut_->rst_ni = 1;
+    drive(Inputs{});
+    dut_->eval();
+  }
+
+  // Reset held for a few cycles, with the outputs checked in reset; the model restarts.
+  void reset(int cycles = 3) {
+    kudu_unit::reset_cycles(dut_.get(), cycles, [&](int) {
+      model_.reset();
+      compare("in reset");
+    });
+    model_.reset();
+    have_last_valid_ = false;
+  }
+
+  // Asynchronous reset in the middle of whatever runs: rst_ni falls between edges.
+  void reset_now() { reset(2); }
+
+  // One clock cycle with these pins; the model steps with the same pins.
+  void cycle(const Inputs& in) {
+    watchdog_.tick();
+    drive(in);
+    kudu_unit::clock_cycle(dut_.get(), [&]() {
+      // The monitor data are read only with mon_valid_i: anything may show between.
+      if (scramble_data_) {
+        dut_->mon_u_i_i = static_cast<uint32_t>(scramble_()) & kMask18;
+        dut_->mon_u_q_i = static_cast<uint32_t>(scramble_()) & kMask18;
+        dut_->mon_v_i_i = static_cast<uint32_t>(scramble_()) & kMask18;
+        dut_->mon_v_q_i = static_cast<uint32_t>(scramble_()) & kMask18;
+        dut_->mon_index_i = static_cast<uint32_t>(scramble_()) & 0xffff;
+        dut_->mon_phase_i = scramble_() & 3;
+        dut_->mon_first_i = scramble_() & 1;
+      }
+    });
+    const bool was_tripped = model_.outputs().trip;
+    model_.step(in);
+    ++now_;
+    if (in.mon_valid) {
+      valid_cycle_[in.index & 0xffff] = now_ - 1;
+      last_valid_cycle_ = now_ - 1;
+      have_last_valid_ = true;
+    }
+    const kudu_il::CompareTrace& trace = model_.last_compare();
+    if (trace.latch && !was_tripped) {
+      // The trip output must rise now (visible in cycle now_) for the sample of that index.
+      const long latency = now_ - valid_cycle_[trace.index & 0xffff];
+      max_latency_ = std::max(max_latency_, latency);
+      min_latency_ = std::min(min_latency_, latency);
+      ++trips_seen_;
+      checker_.expect(dut_->trip_o != 0, "trip_o high %ld cycles after the offending sample's valid", latency);
+    }
+    compare("cycle");
+  }
+
+  // Idle cycles (no sample), with clear and boundary low unless given.
+  void idle(int cycles, bool clear = false) {
+    for (int cycle_count = 0; cycle_count < cycles; ++cycle_count) {
+      Inputs in = base();
+      in.clear = clear;
+      cycle(in);
+    }
+  }
+
+  // One monitor sample, then gap - 1 idle cycles.
+  void sample(int32_t v_i, int32_t v_q, int32_t u_i, int32_t u_q, int phase, int gap, bool clear = false) {
+    Inputs in = base();
+    in.mon_valid = true;
+    in.v_i = v_i;
+    in.v_q = v_q;
+    in.u_i = u_i;
+    in.u_q = u_q;
+    in.phase = phase;
+    in.index = next_index_;
+    in.first = next_index_ == 0;
+    in.clear = clear;
+    next_index_ = (next_index_ + 1) & 0xffff;
+    cycle(in);
+    idle(gap - 1, clear);
+  }
+
+  // A boundary strobe: the shadow set becomes active and every run restarts; the
+  // next sample starts a new pulse (index 0, first).
+  void boundary() {
+    Inputs in = base();
+    in.boundary = true;
+    cycle(in);
+    next_index_ = 0;
+  }
+
+  void set_cfg(const Cfg& cfg) { shadow_ = cfg; }
+  const Cfg& shadow() const { return shadow_; }
+  void set_index(uint32_t index) { next_index_ = index & 0xffff; }
+  void set_scramble(bool on) { scramble_data_ = on; }
+
+  const Outputs model_out() const { return model_.outputs(); }
+  const kudu_il::Interlock& model() const { return model_; }
+  long now() const { return now_; }
+  long max_latency() const { return max_latency_; }
+  long min_latency() const { return trips_seen_ ? min_latency_ : 0; }
+  long trips_seen() const { return trips_seen_; }
+  bool last_valid_within(int cycles) const { return have_last_valid_ && now_ - last_valid_cycle_ <= cycles; }
+
+ private:
+  Inputs base() const {
+    Inputs in;
+    in.cfg = shadow_;
+    return in;
+  }
+
+  void drive(const Inputs& in) {
+    uint32_t words[kudu_il::kCfgWords];
+    kudu_il::pack_cfg(in.cfg, words);
+    for (int word = 0; word < kudu_il::kCfgWords; ++word) dut_->cfg_i[word] = words[word];
+    dut_->boundary_i = in.boundary;
+    dut_->mon_valid_i = in.mon_valid;
+    dut_->mon_u_i_i = static_cast<uint32_t>(in.u_i) & kMask18;
+    dut_->mon_u_q_i = static_cast<uint32_t>(in.u_q) & kMask18;
+    dut_->mon_v_i_i = static_cast<uint32_t>(in.v_i) & kMask18;
+    dut_->mon_v_q_i = static_cast<uint32_t>(in.v_q) & kMask18;
+    dut_->mon_index_i = in.index & 0xffff;
+    dut_->mon_phase_i = in.phase & 3;
+    dut_->mon_first_i = in.first;
+    dut_->clear_i = in.clear;
+  }
+
+  void compare(const char* where) {
+    const Outputs want = model_.outputs();
+    uint32_t words[kudu_il::kCfgWords];
+    for (int word = 0; word < kudu_il::kCfgWords; ++word) words[word] = dut_->cfg_active_o[word];
+    const Cfg got_active = kudu_il::unpack_cfg(words);
+    const bool same = (dut_->trip_o != 0) == want.trip && static_cast<int>(dut_->trip_cause_o) == want.cause &&
+                      dut_->trip_index_o == want.index && dut_->trip_count_o == want.count &&
+                      (dut_->gone_o != 0) == want.gone && got_active == want.active;
+    checker_.expect(same,
+                    "%s: outputs differ from the model (trip %u/%d cause %u/%d index %u/%u count %u/%u gone %u/%d "
+                    "active %s; quiet %u)",
+                    where, dut_->trip_o, want.trip, dut_->trip_cause_o, want.cause, dut_->trip_index_o, want.index,
+                    dut_->trip_count_o, want.count, dut_->gone_o, want.gone,
+                    got_active == want.active ? "equal" : "differs", model_.quiet());
+  }
+
+  std::unique_ptr<Vkudu_interlock_tb> dut_;
+  kudu_il::Interlock model_;
+  kudu_unit::Checker& checker_;
+  kudu_unit::Watchdog watchdog_;
+  std::mt19937_64 scramble_;
+  bool scramble_data_ = true;
+  Cfg shadow_;
+  uint32_t next_index_ = 0;
+  long now_ = 0;
+  long valid_cycle_[65536] = {};
+  long last_valid_cycle_ = 0;
+  bool have_last_valid_ = false;
+  long max_latency_ = 0;
+  long min_latency_ = 1L << 40;
+  long trips_seen_ = 0;
+};
+
+// A configuration with every cause off and long runs: each scenario turns on its own.
+Cfg quiet_cfg() {
+  Cfg cfg;
+  cfg.field_lim_sq = (uint64_t{1} << 36) - 1;
+  cfg.drive_lim_sq = (uint64_t{1} << 36) - 1;
+  cfg.fall_drive_sq = (uint64_t{1} << 36) - 1;
+  cfg.field_count = 1;
+  cfg.drive_count = 1;
+  cfg.decay_count = 1;
+  cfg.fall_count = 1;
+  cfg.clear_quiet = 40;
+  return cfg;
+}
+
+constexpr int kGap = 12;  // cycles between samples in the directed cases
+
+// Starts a scenario: its configuration is loaded through a boundary, with no trip held.
+void begin(Bench& bench, kudu_unit::Checker& checker, const char* name, const Cfg& cfg) {
+  checker.set_context(name);
+  bench.reset();
+  bench.set_cfg(cfg);
+  bench.idle(2);
+  bench.boundary();
+  bench.idle(3);
+  checker.expect(bench.model_out().active == cfg, "configuration active after the boundary");
+  checker.expect(!bench.model_out().trip, "no trip at the start");
+}
+
+// Field limit: exactly at the limit hits, one below does not; runs of N-1 and N.
+void case_field(Bench& bench, kudu_unit::Checker& checker) {
+  const int32_t amp = 90000;
+  const uint64_t limit = static_cast<uint64_t>(amp) * amp;
+  Cfg cfg = quiet_cfg();
+  cfg.field_en = true;
+  cfg.field_lim_sq = limit + 1;  // one above |v|^2: never hits
+  cfg.field_count = 3;
+  begin(bench, checker, "field below limit", cfg);
+  for (int count = 0; count < 10; ++count) bench.sample(amp, 0, 100, 0, 2, kGap);
+  checker.expect(!bench.model_out().trip, "|v|^2 = limit - 1 never trips");
+
+  cfg.field_lim_sq = limit;  // |v|^2 exactly at the limit hits
+  begin(bench, checker, "field run N-1", cfg);
+  bench.sample(amp, 0, 100, 0, 1, kGap);
+  bench.sample(0, amp, 100, 0, 1, kGap);
+  bench.sample(amp - 1, 0, 100, 0, 2, kGap);  // breaks the run
+  bench.sample(amp, 0, 100, 0, 2, kGap);
+  bench.sample(-amp, 0, 100, 0, 2, kGap);
+  checker.expect(!bench.model_out().trip, "runs of N-1 = 2 at the limit do not trip");
+  checker.set_context("field run N");
+  bench.sample(0, -amp, 100, 0, 2, kGap);
+  checker.expect(bench.model_out().trip && bench.model_out().cause == kudu_il::kCauseField,
+                 "a run of N = 3 at the limit trips with cause field");
+  checker.expect(bench.model_out().index == 5, "trip index is the sample that completed the run (5), got %u",
+                 bench.model_out().index);
+
+  // Clear while the field stays above the limit (one sample per 12 cycles, quiet 40): held.
+  checker.set_context("field clear while held");
+  for (int count = 0; count < 8; ++count) bench.sample(amp, 0, 100, 0, 2, kGap, true);
+  checker.expect(bench.model_out().trip && !bench.model_out().gone, "a clear while the condition holds does nothing");
+  // The condition goes: samples below the limit. A clear before the quiet time does nothing.
+  checker.set_context("field clear before gone");
+  bench.sample(amp - 1, 0, 100, 0, 2, kGap);
+  bench.sample(amp - 1, 0, 100, 0, 2, kGap, true);
+  checker.expect(bench.model_out().trip, "a clear before the quiet time has passed does nothing");
+  checker.set_context("field clear after gone");
+  bench.sample(amp - 1, 0, 100, 0, 2, kGap);
+  bench.sample(amp - 1, 0, 100, 0, 2, kGap);
+  checker.expect(bench.model_out().gone, "gone after the quiet time without a hit");
+  bench.idle(1, true);
+  checker.expect(!bench.model_out().trip && bench.model_out().cause == kudu_il::kCauseNone,
+                 "a clear after the condition has gone releases");
+  checker.expect(bench.model_out().count == 1, "one trip counted");
+}
+
+// Drive limit on |u|^2, and a clear held high that releases at the first gone cycle.
+void case_drive(Bench& bench, kudu_unit::Checker& checker) {
+  const int32_t u_re = 60000;
+  const int32_t u_im = -45000;
+  const uint64_t level = static_cast<uint64_t>(u_re) * u_re + static_cast<uint64_t>(u_im) * u_im;
+  Cfg cfg = quiet_cfg();
+  cfg.drive_en = true;
+  cfg.drive_lim_sq = level + 1;
+  cfg.drive_count = 4;
+  cfg.clear_quiet = 25;
+  begin(bench, checker, "drive below limit", cfg);
+  for (int count = 0; count < 8; ++count) bench.sample(1000, 0, u_re, u_im, 1, kGap);
+  checker.expect(!bench.model_out().trip, "|u|^2 = limit - 1 never trips");
+  cfg.drive_lim_sq = level;
+  begin(bench, checker, "drive run N-1", cfg);
+  for (int count = 0; count < 3; ++count) bench.sample(1000, 0, u_re, u_im, 1, kGap);
+  bench.sample(1000, 0, u_re - 1, u_im, 1, kGap);
+  checker.expect(!bench.model_out().trip, "a run of N-1 = 3 does not trip");
+  checker.set_context("drive run N");
+  for (int count = 0; count < 4; ++count) bench.sample(1000, 0, -u_re, u_im, 2, kGap);
+  checker.expect(bench.model_out().trip && bench.model_out().cause == kudu_il::kCauseDrive,
+                 "a run of N = 4 trips with cause drive");
+  checker.set_context("drive clear held high");
+  for (int count = 0; count < 6; ++count) bench.idle(kGap, true);
+  checker.expect(!bench.model_out().trip, "clear held high releases once gone");
+  checker.set_context("drive re-trip");
+  for (int count = 0; count < 4; ++count) bench.sample(1000, 0, u_re, -u_im, 2, kGap);
+  checker.expect(bench.model_out().trip && bench.model_out().count == 2, "trips again and counts 2");
+}
+
+// Decay quench: the ratio exactly at the threshold does not hit, one LSB above does;
+// the floor ratio_min_sq at and one above the previous |v|^2.
+void case_decay(Bench& bench, kudu_unit::Checker& checker) {
+  // |v_(k-1)|^2 = 2^26 (8192^2), |v_k|^2 = 8000^2 = 250000 * 2^26 / 2^18.
+  Cfg cfg = quiet_cfg();
+  cfg.decay_en = true;
+  cfg.decay_ratio = 250000;
+  cfg.decay_count = 1;
+  cfg.ratio_min_sq = uint64_t{1} << 26;
+  begin(bench, checker, "decay ratio at threshold", cfg);
+  bench.sample(8192, 0, 0, 0, 2, kGap);  // last flattop sample
+  bench.sample(8000, 0, 0, 0, 3, kGap);  // first decay sample: ratio exactly R
+  checker.expect(!bench.model_out().trip, "a ratio exactly at the threshold does not hit");
+  cfg.decay_ratio = 250001;
+  begin(bench, checker, "decay ratio below threshold", cfg);
+  bench.sample(8192, 0, 0, 0, 2, kGap);
+  bench.sample(0, 8000, 0, 0, 3, kGap);
+  checker.expect(bench.model_out().trip && bench.model_out().cause == kudu_il::kCauseDecay,
+                 "a ratio one step below the threshold trips with cause decay");
+  cfg.ratio_min_sq = (uint64_t{1} << 26) + 1;
+  begin(bench, checker, "decay floor", cfg);
+  bench.sample(8192, 0, 0, 0, 2, kGap);
+  bench.sample(8000, 0, 0, 0, 3, kGap);
+  checker.expect(!bench.model_out().trip, "no ratio check below the floor");
+
+  // Runs of M-1 and M with a fast collapse (each sample 0.9 of the previous amplitude).
+  cfg = quiet_cfg();
+  cfg.decay_en = true;
+  cfg.decay_ratio = 235930;  // 0.9 of 2^18: ratios of 0.81 hit
+  cfg.decay_count = 5;
+  cfg.ratio_min_sq = 400 * 400;
+  begin(bench, checker, "decay run M-1", cfg);
+  double amp = 100000;
+  bench.sample(static_cast<int32_t>(amp), 0, 50000, 0, 2, kGap);
+  for (int count = 0; count < 4; ++count) {
+    amp *= 0.9;
+    bench.sample(static_cast<int32_t>(amp), 0, 0, 0, 3, kGap);
+  }
+  bench.sample(static_cast<int32_t>(amp), 0, 0, 0, 3, kGap);  // ratio 1 breaks the run
+  checker.expect(!bench.model_out().trip, "a decay run of M-1 = 4 does not trip");
+  checker.set_context("decay run M");
+  for (int count = 0; count < 5; ++count) {
+    amp *= 0.9;
+    bench.sample(static_cast<int32_t>(amp), 0, 0, 0, 3, kGap);
+  }
+  checker.expect(bench.model_out().trip && bench.model_out().cause == kudu_il::kCauseDecay,
+                 "a decay run of M = 5 trips");
+  // Not in decay: the same collapse in flattop is not a decay hit.
+  checker.set_context("decay only in decay");
+  begin(bench, checker, "decay only in decay", cfg);
+  amp = 100000;
+  for (int count = 0; count < 10; ++count) {
+    bench.sample(static_cast<int32_t>(amp), 0, 0, 0, 2, kGap);
+    amp *= 0.9;
+  }
+  checker.expect(!bench.model_out().trip, "no decay hit outside decay");
+}
+
+// Fall quench: fill/flattop, drive at the level exactly and one below.
+void case_fall(Bench& bench, kudu_unit::Checker& checker) {
+  Cfg cfg = quiet_cfg();
+  cfg.fall_en = true;
+  cfg.fall_ratio = 255000;  // about 0.973
+  cfg.fall_count = 3;
+  cfg.fall_drive_sq = 50000ull * 50000ull;
+  cfg.ratio_min_sq = 1000 * 1000;
+  begin(bench, checker, "fall drive below level", cfg);
+  double amp = 120000;
+  for (int count = 0; count < 8; ++count) {
+    bench.sample(static_cast<int32_t>(amp), 0, 49999, 0, 2, kGap);
+    amp *= 0.95;
+  }
+  checker.expect(!bench.model_out().trip, "drive one below the level never trips");
+  begin(bench, checker, "fall run N-1", cfg);
+  amp = 120000;
+  bench.sample(static_cast<int32_t>(amp), 0, 50000, 0, 1, kGap);
+  for (int count = 0; count < 2; ++count) {
+    amp *= 0.95;
+    bench.sample(static_cast<int32_t>(amp), 0, 50000, 0, 1, kGap);
+  }
+  bench.sample(static_cast<int32_t>(amp), 0, 50000, 0, 2, kGap);  // no fall: breaks the run
+  checker.expect(!bench.model_out().trip, "a fall run of N-1 = 2 does not trip");
+  checker.set_context("fall run N");
+  for (int count = 0; count < 3; ++count) {
+    amp *= 0.95;
+    bench.sample(static_cast<int32_t>(amp), 0, 0, 50000, 2, kGap);
+  }
+  checker.expect(bench.model_out().trip && bench.model_out().cause == kudu_il::kCauseFall,
+                 "a fall run of N = 3 trips with cause fall");
+}
+
+// Restarts: mon_first, an index jump and a boundary each restart a run.
+void case_restart(Bench& bench, kudu_unit::Checker& checker) {
+  const int32_t amp = 70000;
+  Cfg cfg = quiet_cfg();
+  cfg.field_en = true;
+  cfg.field_lim_sq = static_cast<uint64_t>(amp) * amp;
+  cfg.field_count = 3;
+  begin(bench, checker, "restart on first", cfg);
+  bench.sample(amp, 0, 0, 0, 1, kGap);
+  bench.sample(amp, 0, 0, 0, 1, kGap);
+  bench.set_index(0);  // mon_first: a new pulse
+  bench.sample(amp, 0, 0, 0, 1, kGap);
+  bench.sample(amp, 0, 0, 0, 1, kGap);
+  checker.expect(!bench.model_out().trip, "mon_first restarts the run");
+  checker.set_context("restart on index jump");
+  bench.set_index(7);
+  bench.sample(amp, 0, 0, 0, 1, kGap);
+  bench.sample(amp, 0, 0, 0, 1, kGap);
+  checker.expect(!bench.model_out().trip, "an index jump restarts the run");
+  checker.set_context("restart on boundary");
+  bench.boundary();
+  bench.set_index(9);  // the boundary alone restarts, whatever the index
+  bench.sample(amp, 0, 0, 0, 1, kGap);
+  bench.sample(amp, 0, 0, 0, 1, kGap);
+  checker.expect(!bench.model_out().trip, "a boundary restarts the run");
+  bench.sample(amp, 0, 0, 0, 1, kGap);
+  checker.expect(bench.model_out().trip, "three in a row trip");
+  // A long gap with consecutive indices is not a restart.
+  checker.set_context("long gap no restart");
+  begin(bench, checker, "long gap no restart", cfg);
+  bench.sample(amp, 0, 0, 0, 1, 600);
+  bench.sample(amp, 0, 0, 0, 1, 600);
+  bench.sample(amp, 0, 0, 0, 1, kGap);
+  checker.expect(bench.model_out().trip, "consecutive indices across a long gap still trip");
+}
+
+// Close spacing: samples 1 and 2 cycles apart keep limit checks, lose ratio checks.
+void case_spacing(Bench& bench, kudu_unit::Checker& checker) {
+  Cfg cfg = quiet_cfg();
+  cfg.decay_en = true;
+  cfg.field_en = true;
+  cfg.field_lim_sq = 120000ull * 120000ull;
+  cfg.field_count = 2;
+  cfg.decay_ratio = 200000;
+  cfg.decay_count = 1;
+  cfg.ratio_min_sq = 100;
+  begin(bench, checker, "close spacing", cfg);
+  bench.sample(100000, 0, 0, 0, 2, 1);
+  bench.sample(10000, 0, 0, 0, 3, 2);  // collapse, but only 1 cycle after its predecessor
+  bench.sample(1000, 0, 0, 0, 3, 3);   // 2 cycles after
+  checker.expect(!bench.model_out().trip, "no ratio check below a spacing of 3");
+  bench.sample(100, 0, 0, 0, 3, kGap);  // 3 cycles after: checked
+  checker.expect(bench.model_out().trip && bench.model_out().cause == kudu_il::kCauseDecay,
+                 "a spacing of 3 checks the ratio");
+  begin(bench, checker, "close spacing limits", cfg);
+  bench.sample(125000, 0, 0, 0, 2, 1);
+  bench.sample(125000, 0, 0, 0, 2, 1);
+  bench.idle(kGap);
+  checker.expect(bench.model_out().trip && bench.model_out().cause == kudu_il::kCauseField,
+                 "back-to-back samples still count for the limits");
+}
+
+// A settings swap: a new shadow set during a pulse lands at the next boundary only.
+void case_swap(Bench& bench, kudu_unit::Checker& checker) {
+  const int32_t amp = 80000;
+  Cfg cfg = quiet_cfg();
+  cfg.field_en = true;
+  cfg.field_lim_sq = static_cast<uint64_t>(amp + 10) * (amp + 10);
+  cfg.field_count = 2;
+  begin(bench, checker, "swap mid pulse", cfg);
+  bench.sample(amp, 0, 0, 0, 1, kGap);
+  Cfg lower = cfg;
+  lower.field_lim_sq = static_cast<uint64_t>(amp) * amp;
+  bench.set_cfg(lower);  // written mid-pulse
+  for (int count = 0; count < 6; ++count) bench.sample(amp, 0, 0, 0, 2, kGap);
+  checker.expect(!bench.model_out().trip, "the new limit does not apply before the boundary");
+  checker.expect(bench.model_out().active == cfg, "the active set is still the old one");
+  checker.set_context("swap at boundary");
+  bench.boundary();
+  bench.idle(2);
+  checker.expect(bench.model_out().active == lower, "the boundary makes the new set active");
+  bench.sample(amp, 0, 0, 0, 1, kGap);
+  bench.sample(amp, 0, 0, 0, 1, kGap);
+  checker.expect(bench.model_out().trip, "the new limit applies after the boundary");
+  // The trip survives a boundary and a swap.
+  checker.set_context("trip survives boundary");
+  bench.set_cfg(cfg);
+  bench.boundary();
+  bench.idle(5);
+  checker.expect(bench.model_out().trip, "a latched trip survives a boundary");
+}
+
+// Reset in operation: mid-run and while tripped; the set reloads once after reset.
+void case_reset(Bench& bench, kudu_unit::Checker& checker) {
+  const int32_t amp = 70000;
+  Cfg cfg = quiet_cfg();
+  cfg.field_en = true;
+  cfg.field_lim_sq = static_cast<uint64_t>(amp) * amp;
+  cfg.field_count = 2;
+  begin(bench, checker, "reset mid run", cfg);
+  bench.sample(amp, 0, 0, 0, 1, 2);  // reset 2 cycles after a valid: sample in flight
+  bench.reset_now();
+  checker.expect(!bench.model_out().trip, "reset clears");
+  bench.idle(2);
+  checker.expect(bench.model_out().active == cfg, "the active set reloads in the first cycle after reset");
+  bench.set_index(1);
+  bench.sample(amp, 0, 0, 0, 1, kGap);
+  checker.expect(!bench.model_out().trip, "the run restarted with the reset");
+  bench.sample(amp, 0, 0, 0, 1, kGap);
+  checker.expect(bench.model_out().trip, "two in a row after reset trip");
+  checker.set_context("reset while tripped");
+  bench.reset_now();
+  checker.expect(!bench.model_out().trip && bench.model_out().count == 0, "reset clears the trip and its count");
+}
+
+// Seeded random traffic: random sets, samples, spacing, phases, clears, boundaries
+// (never within a sample's four cycles) and resets; every cycle against the model.
+void case_random(Bench& bench, kudu_unit::Checker& checker, uint64_t seed, long cycles) {
+  std::mt19937_64 rng(seed);
+  auto pick = [&](uint64_t span) { return span ? rng() % span : 0; };
+  auto random_cfg = [&]() {
+    Cfg cfg;
+    cfg.field_en = pick(4) != 0;
+    cfg.drive_en = pick(4) != 0;
+    cfg.decay_en = pick(4) != 0;
+    cfg.fall_en = pick(4) != 0;
+    const uint64_t full = uint64_t{1} << 34;
+    cfg.field_lim_sq = full / 4 + pick(full);
+    cfg.drive_lim_sq = full / 4 + pick(full);
+    cfg.fall_drive_sq = pick(full / 2);
+    cfg.ratio_min_sq = pick(4) == 0 ? 0 : pick(uint64_t{1} << 24);
+    cfg.decay_ratio = 150000 + static_cast<uint32_t>(pick(110000));
+    cfg.fall_ratio = 150000 + static_cast<uint32_t>(pick(110000));
+    cfg.field_count = static_cast<uint32_t>(pick(5));
+    cfg.drive_count = static_cast<uint32_t>(pick(5));
+    cfg.decay_count = static_cast<uint32_t>(pick(4));
+    cfg.fall_count = static_cast<uint32_t>(pick(4));
+    cfg.clear_quiet = static_cast<uint32_t>(pick(60));
+    if (pick(20) == 0) {
+      cfg.field_count = 255;
+      cfg.clear_quiet = (1u << 24) - 1;
+    }
+    return cfg;
+  };
+  checker.set_context("random");
+  bench.reset();
+  bench.set_cfg(random_cfg());
+  double amp = 60000;
+  int phase = 1;
+  int left_in_phase = 10;
+  const long start = bench.now();
+  while (bench.now() - start < cycles) {
+    const int action = static_cast<int>(pick(100));
+    if (action < 55) {
+      // A sample: amplitude walks, sometimes collapses, sometimes jumps to the corners.
+      const double step = (phase == 3) ? 0.9 + 0.11 * (pick(1000) / 1000.0) : 0.9 + 0.2 * (pick(1000) / 1000.0);
+      amp = std::min(131071.0, std::max(0.0, amp * step + (pick(3) == 0 ? static_cast<double>(pick(4000)) : 0)));
+      int32_t v_i = static_cast<int32_t>(amp);
+      int32_t v_q = static_cast<int32_t>(pick(2) ? amp / 2 : -amp / 3);
+      int32_t u_i = static_cast<int32_t>(pick(1u << 18)) - (1 << 17);
+      int32_t u_q = static_cast<int32_t>(pick(1u << 18)) - (1 << 17);
+      if (pick(30) == 0) v_i = v_q = -(1 << 17);
+      if (pick(30) == 0) u_i = u_q = -(1 << 17);
+      if (phase == 3) u_i = u_q = 0;
+      const int gap = pick(6) == 0 ? 1 + static_cast<int>(pick(3)) : 3 + static_cast<int>(pick(30));
+      if (pick(40) == 0) bench.set_index(static_cast<uint32_t>(pick(65536)));
+      bench.sample(v_i, v_q, u_i, u_q, pick(50) == 0 ? 0 : phase, gap, pick(8) == 0);
+      if (--left_in_phase <= 0) {
+        phase = phase == 3 ? 1 : phase + 1;
+        left_in_phase = 3 + static_cast<int>(pick(12));
+        if (phase == 1) bench.set_index(0);
+      }
+    } else if (action < 80) {
+      bench.idle(1 + static_cast<int>(pick(40)), pick(3) == 0);
+    } else if (action < 90) {
+      bench.set_cfg(random_cfg());
+    } else if (action < 98) {
+      // A boundary, never within the four cycles of a sample.
+      if (!bench.last_valid_within(3)) {
+        bench.boundary();
+        phase = 1;
+        left_in_phase = 3 + static_cast<int>(pick(12));
+        amp = 30000 + static_cast<double>(pick(100000));
+      }
+    } else if (pick(10) == 0) {
+      bench.reset_now();
+    }
+  }
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto ctx = std::make_unique<VerilatedContext>();
+  ctx->commandArgs(argc, argv);
+  ctx->fatalOnError(false);
+  kudu_cov::arm(ctx.get());
+  kudu_unit::Checker checker("unit_interlock");
+  checker.set_kind_cap(4);
+  const uint64_t seed = kudu_unit::plusarg_u64(ctx.get(), "+seed", 43);
+  Bench bench(ctx.get(), checker, seed);
+
+  case_field(bench, checker);
+  case_drive(bench, checker);
+  case_decay(bench, checker);
+  case_fall(bench, checker);
+  case_restart(bench, checker);
+  case_spacing(bench, checker);
+  case_swap(bench, checker);
+  case_reset(bench, checker);
+  case_random(bench, checker, seed, 1500000);
+
+  checker.set_context("end");
+  checker.expect(bench.trips_seen() > 50, "random traffic tripped often enough (%ld trips)", bench.trips_seen());
+  checker.expect_no_rtl_errors(ctx.get());
+  checker.expect(bench.max_latency() <= kudu_il::kTripLatency, "latency %ld within %d cycles", bench.max_latency(),
+                 kudu_il::kTripLatency);
+  std::printf("MEASURED interlock_latency_cycles=%ld (min %ld over %ld trips; target <= %d)\n", bench.max_latency(),
+              bench.min_latency(), bench.trips_seen(), kudu_il::kTripLatency);
+  return checker.finish();
+}
