@@ -1072,7 +1072,10 @@ Datapath
   kudu_sample_timer #(SAMPLE_DIV)
     in  adc_delay_i[4]                                   the active delay (values above 14 act as 14)
     out tick_o, pre_tick_o, if_phase_o[2]
-    out capture_o                                        adc_delay_i cycles after tick_o (with it at 0)
+    out capture_o                                        adc_delay_i cycles after tick_o (with it at 0);
+                                                         adc_delay_i is the value shown in the tick
+                                                         cycle and holds through the capture (the
+                                                         sequencer moves it at the pre-tick edge)
 
   kudu_iq_detector #(DATA_W)
     in  valid_i, x_i[N], phase_i[2]

@@ -88,6 +88,14 @@ module kudu_sample_timer #(
   a_capture_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     capture_o |-> count_q <= CountW'(DelayMax));
+  // The delay may change only where no capture can be pending: it holds from the
+  // cycle after a tick through the largest capture cycle (the sequencer moves it
+  // at the active-set load, so a new value first shows in a tick cycle).
+  a_delay_stable_to_capture :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ticked_q && count_q != '0 && count_q <= CountW'(DelayMax) |-> $stable(
+      adc_delay_i
+  ));
   a_capture_with_tick_at_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tick_o && delay_eff == '0 |-> capture_o);
   // The phase moves only at a tick, and then by one.
