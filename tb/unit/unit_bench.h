@@ -1,10 +1,12 @@
 // Scaffolding shared by the unit benches: check counting with a capped failure
-// print, the cycle watchdog, the closing RESULT line and the clock edge.
+// print, the cycle watchdog, the closing RESULT line, the clock edge and reset.
 #pragma once
 
 #include <cstdarg>
+#include <cstdint>
 #include <cstdio>
 #include <cstdlib>
+#include <map>
 #include <string>
 
 #include "coverage_write.h"
@@ -13,7 +15,8 @@ namespace kudu_unit {
 
 // Counts checks and failures of one run. The first failures are printed with
 // the caller's detail; the rest are only counted, so a broken unit does not
-// flood the log.
+// flood the log. With a per-kind cap, each format string prints at most that
+// many times, so one fault does not hide the others.
 class Checker {
  public:
   explicit Checker(std::string run, long max_prints = 12) : run_(std::move(run)), max_prints_(max_prints) {}
@@ -22,26 +25,42 @@ class Checker {
   long checks() const { return checks_; }
   long fails() const { return fails_; }
   bool ok() const { return fails_ == 0 && checks_ > 0; }
+  // Whether the failure just counted was printed (for a caller's extra detail lines).
+  bool last_printed() const { return last_printed_; }
 
-  // One check. On failure, prints "FAIL [cycle N]: <detail>" for the first few.
+  // One check. On failure, prints "FAIL cycle N [context]: <detail>" for the first few.
   bool expect(bool pass, const char* fmt, ...) __attribute__((format(printf, 3, 4))) {
     ++checks_;
+    last_printed_ = false;
     if (pass) return true;
-    if (++fails_ <= max_prints_) {
-      std::printf("FAIL");
-      if (cycle_ >= 0) std::printf(" cycle %ld", cycle_);
-      std::printf(": ");
-      va_list args;
-      va_start(args, fmt);
-      std::vprintf(fmt, args);
-      va_end(args);
-      std::printf("\n");
-    }
+    ++fails_;
+    if (fails_ > max_prints_) return false;
+    if (kind_cap_ > 0 && ++kinds_[fmt] > kind_cap_) return false;
+    last_printed_ = true;
+    std::printf("FAIL");
+    if (cycle_ >= 0) std::printf(" cycle %ld", cycle_);
+    if (!context_.empty()) std::printf(" [%s]", context_.c_str());
+    std::printf(": ");
+    va_list args;
+    va_start(args, fmt);
+    std::vprintf(fmt, args);
+    va_end(args);
+    std::printf("\n");
     return false;
   }
 
   // The cycle printed with failures (-1: none).
   void set_cycle(long cycle) { cycle_ = cycle; }
+  // A label printed with failures, such as the case or scenario name.
+  void set_context(std::string context) { context_ = std::move(context); }
+  // At most this many prints per format string (0: no per-kind cap).
+  void set_kind_cap(int cap) { kind_cap_ = cap; }
+
+  // RTL assertion failures counted by the context (run with fatalOnError off) fail the run.
+  void expect_no_rtl_errors(VerilatedContext* context) {
+    const long errors = static_cast<long>(context->errorCount());
+    expect(errors == 0, "%ld RTL assertion failures", errors);
+  }
 
   // Ends the run at once: "RESULT FAIL <run>: <why>", coverage written, exit 1.
   [[noreturn]] void fail_now(const char* fmt, ...) __attribute__((format(printf, 2, 3))) {
@@ -73,6 +92,10 @@ class Checker {
   long checks_ = 0;
   long fails_ = 0;
   long cycle_ = -1;
+  int kind_cap_ = 0;
+  bool last_printed_ = false;
+  std::string context_;
+  std::map<const char*, int> kinds_;
 };
 
 // Cycle watchdog: a bench that runs past its budget fails as a hang.
@@ -80,6 +103,7 @@ class Watchdog {
  public:
   Watchdog(Checker& checker, long limit) : checker_(checker), limit_(limit) {}
   long cycles() const { return cycles_; }
+  long limit() const { return limit_; }
   // Counts one cycle; past the limit the run fails.
   void tick() {
     if (++cycles_ > limit_) checker_.fail_now("watchdog after %ld cycles", cycles_);
@@ -106,15 +130,72 @@ void clock_cycle(Dut* dut) {
   dut->eval();
 }
 
+// The same period with the caller's action between the rising and the falling
+// edge, for inputs that change right after the edge (an asynchronous source,
+// data that is don't-care outside its strobe).
+template <typename Dut, typename AfterRise>
+void clock_cycle(Dut* dut, AfterRise&& after_rise) {
+  dut->eval();
+  dut->contextp()->timeInc(5);
+  dut->clk_i = 1;
+  dut->eval();
+  after_rise();
+  dut->contextp()->timeInc(5);
+  dut->clk_i = 0;
+  dut->eval();
+}
+
+// rst_ni low at once, away from a clock edge (the reset is asynchronous).
+template <typename Dut>
+void assert_reset(Dut* dut) {
+  dut->rst_ni = 0;
+  dut->eval();
+}
+
+// rst_ni high, away from a clock edge (after a falling edge).
+template <typename Dut>
+void release_reset(Dut* dut) {
+  dut->rst_ni = 1;
+  dut->eval();
+}
+
 // Asynchronous reset: rst_ni low at once, held for the given cycles, released
 // after a falling edge.
 template <typename Dut>
 void reset_cycles(Dut* dut, int cycles) {
-  dut->rst_ni = 0;
-  dut->eval();
+  assert_reset(dut);
   for (int cycle = 0; cycle < cycles; ++cycle) clock_cycle(dut);
-  dut->rst_ni = 1;
-  dut->eval();
+  release_reset(dut);
+}
+
+// The same with the caller's check in reset: each(0) right after rst_ni falls,
+// before any edge, then each(n) after the n-th edge in reset.
+template <typename Dut, typename Each>
+void reset_cycles(Dut* dut, int cycles, Each&& each) {
+  assert_reset(dut);
+  each(0);
+  for (int cycle = 0; cycle < cycles; ++cycle) {
+    clock_cycle(dut);
+    each(cycle + 1);
+  }
+  release_reset(dut);
+}
+
+// The value of a numeric plusarg such as +seed=31, or the fallback.
+inline uint64_t plusarg_u64(VerilatedContext* context, const char* name, uint64_t fallback) {
+  const std::string prefix = std::string(name) + "=";
+  const char* match = context->commandArgsPlusMatch(prefix.c_str());
+  if (!match || !*match) return fallback;
+  const std::string text(match);
+  const size_t equals = text.find('=');
+  if (equals == std::string::npos) return fallback;
+  return std::strtoull(text.c_str() + equals + 1, nullptr, 0);
+}
+
+// Whether a flag plusarg such as +stall16 is given.
+inline bool plusarg_flag(VerilatedContext* context, const char* name) {
+  const char* match = context->commandArgsPlusMatch(name);
+  return match && *match;
 }
 
 }  // namespace kudu_unit

@@ -2,7 +2,6 @@
 // and its port contract: a C++ AXI slave with random latency and backpressure on all five
 // channels, two scripted read clients (descriptor, prefetch) and a write client.
 #include <algorithm>
-#include <cstdarg>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -14,8 +13,8 @@
 #include <vector>
 
 #include "Vkudu_tb_axi_master.h"
+#include "unit_bench.h"
 #include "verilated.h"
-#include "coverage_write.h"
 
 namespace {
 
@@ -44,6 +43,7 @@ struct ExpBeat {
   bool last, err;
   int tag;
   bool answered;  // the slave has returned this beat
+  long answered_at;  // cycle of its R handshake
 };
 struct SlaveRead {
   uint64_t addr;
@@ -69,9 +69,13 @@ class Bench {
  public:
   Bench(int argc, char** argv);
   int run();
+  VerilatedContext* context() { return ctx_.get(); }
 
  private:
-  void check(bool ok, const char* fmt, ...) __attribute__((format(printf, 3, 4)));
+  template <typename... Args>
+  void check(bool ok, const char* fmt, Args... args) {
+    checker_.expect(ok, fmt, args...);
+  }
   long rnd(long lo, long hi) { return std::uniform_int_distribution<long>(lo, hi)(rng_); }
   bool chance(double prob) { return std::uniform_real_distribution<double>(0, 1)(rng_) < prob; }
   void cycle();
@@ -83,8 +87,9 @@ class Bench {
   std::unique_ptr<VerilatedContext> ctx_;
   std::unique_ptr<Vkudu_tb_axi_master> dut_;
   std::mt19937_64 rng_;
-  long cyc_ = 0, checks_ = 0, fails_ = 0;
-  std::map<std::string, int> fail_kinds_;
+  kudu_unit::Checker checker_{"unit_axi_master", 300};
+  kudu_unit::Watchdog watchdog_{checker_, kWatchdogCycles};
+  long cyc_ = 0;
   bool traffic_ = true;
   long reset_until_ = 0;
 
@@ -111,7 +116,7 @@ class Bench {
   std::deque<std::pair<uint64_t, bool>> exp_w_;  // data and WLAST the slave should see
   std::deque<SlaveWrite> slave_writes_;   // AW accepted at the slave, in order
   int w_total_ = 0;
-  std::deque<bool> exp_wr_resp_;
+  std::deque<std::pair<bool, long>> exp_wr_resp_;  // BRESP error, cycle of the B handshake
   int wr_in_flight_ = 0;
   int wr_outstanding_ = 0;                // AW accepted, B not yet
   // previous cycle, for stability and idle checks
@@ -122,29 +127,18 @@ class Bench {
   // figures
   long reads_ = 0, writes_ = 0, beats_ = 0, rd_err_beats_ = 0, wr_errs_ = 0, resets_ = 0;
   int max_rd_out_ = 0, max_wr_out_ = 0;
+  // Handshake at the slave to the client's strobe: a fixed delay, so that the
+  // abort cycle of a bus error is fixed (spec 8.1).
+  long r_delay_min_ = 1L << 40, r_delay_max_ = -1, b_delay_min_ = 1L << 40, b_delay_max_ = -1;
 };
 
 Bench::Bench(int argc, char** argv) : ctx_(new VerilatedContext), rng_(0xa71u) {
   ctx_->commandArgs(argc, argv);
   ctx_->fatalOnError(false);  // an RTL assertion fails the run but does not stop it
   ctx_->errorLimit(1000000);
-  const char* seed_arg = ctx_->commandArgsPlusMatch("seed=");
-  if (seed_arg && *seed_arg) rng_.seed(std::stoull(std::string(seed_arg).substr(6)));
+  rng_.seed(kudu_unit::plusarg_u64(ctx_.get(), "seed", 0xa71u));
+  checker_.set_kind_cap(3);
   dut_.reset(new Vkudu_tb_axi_master(ctx_.get()));
-}
-
-void Bench::check(bool ok, const char* fmt, ...) {
-  ++checks_;
-  if (ok) return;
-  ++fails_;
-  int& seen = fail_kinds_[fmt];
-  if (++seen > 3 || fails_ > 300) return;
-  va_list args;
-  va_start(args, fmt);
-  std::printf("FAIL cycle %ld: ", cyc_);
-  std::vprintf(fmt, args);
-  std::printf("\n");
-  va_end(args);
 }
 
 // An 8-byte aligned burst start that keeps the burst inside one 4 KB page.
@@ -174,7 +168,7 @@ ReadReq Bench::new_read(int port) {
 
 WriteReq Bench::new_write() {
   WriteReq req;
-  req.len = static_cast<int>(chance(0.3) ? 1 : rnd(0, kBurstLen - 1));  // 1: a status record
+  req.len = static_cast<int>(chance(0.3) ? 3 : rnd(0, kBurstLen - 1));  // 3: a 32-byte status record
   req.addr = aligned_addr(req.len);
   for (int i = 0; i <= req.len; ++i) req.data.push_back(rng_());
   return req;
@@ -203,7 +197,9 @@ void Bench::cycle() {
   auto* d = dut_.get();
   long c = cyc_;
   bool in_reset = c < reset_until_;
-  d->rst_ni = !in_reset;
+  // Reset in operation: rst_ni falls and rises away from the clock edge.
+  if (in_reset) kudu_unit::assert_reset(d);
+  else if (!d->rst_ni) kudu_unit::release_reset(d);
 
   // ----- drive: attributes only change with nothing in flight -----
   if (!in_reset && rd_in_flight_ == 0 && wr_in_flight_ == 0 && !desc_pending_ && !pf_pending_ &&
@@ -359,7 +355,7 @@ void Bench::cycle() {
         // The beats this burst owes its client; error bits are filled in as they go.
         for (int i = 0; i <= req.len; ++i)
           exp_beats_[req.port].push_back(
-              {beat_data(req.addr + 8ull * i), i == req.len, false, req.tag, false});
+              {beat_data(req.addr + 8ull * i), i == req.len, false, req.tag, false, -1});
       }
       ++rd_outstanding_;
       ++reads_;
@@ -372,6 +368,7 @@ void Bench::cycle() {
       for (auto& eb : exp_beats_[sr.port]) {
         if (!eb.answered) {
           eb.answered = true;
+          eb.answered_at = c;
           eb.err = (r_resp & 2) != 0;
           break;
         }
@@ -396,6 +393,8 @@ void Bench::cycle() {
             port ? "prefetch" : "descriptor", static_cast<unsigned long long>(data), last, err,
             static_cast<unsigned long long>(eb.data), eb.last, eb.err);
       if (port == 1) check(tag == eb.tag, "prefetch beat tag %d, expected %d", tag, eb.tag);
+      r_delay_min_ = std::min(r_delay_min_, c - eb.answered_at);
+      r_delay_max_ = std::max(r_delay_max_, c - eb.answered_at);
       if (last) --rd_in_flight_;
     };
     take(0, d->desc_beat_valid_o, d->desc_beat_data_o, d->desc_beat_last_o, d->desc_beat_err_o, 0);
@@ -453,7 +452,7 @@ void Bench::cycle() {
     }
     // B: to the write client with err = BRESP[1], in order.
     if (b_now && d->b_ready_o) {
-      exp_wr_resp_.push_back((slave_writes_.front().resp & 2) != 0);
+      exp_wr_resp_.push_back({(slave_writes_.front().resp & 2) != 0, c});
       if (slave_writes_.front().resp & 2) ++wr_errs_;
       slave_writes_.pop_front();
       --wr_outstanding_;
@@ -462,8 +461,10 @@ void Bench::cycle() {
       bool ok = !exp_wr_resp_.empty();
       check(ok, "write response with none owed");
       if (ok) {
-        check(d->wr_resp_err_o == exp_wr_resp_.front(), "write response err %d, expected %d",
-              d->wr_resp_err_o, exp_wr_resp_.front());
+        check(d->wr_resp_err_o == exp_wr_resp_.front().first, "write response err %d, expected %d",
+              d->wr_resp_err_o, exp_wr_resp_.front().first);
+        b_delay_min_ = std::min(b_delay_min_, c - exp_wr_resp_.front().second);
+        b_delay_max_ = std::max(b_delay_max_, c - exp_wr_resp_.front().second);
         exp_wr_resp_.pop_front();
         --wr_in_flight_;
       }
@@ -474,12 +475,8 @@ void Bench::cycle() {
     check(!d->ar_valid_o && !d->aw_valid_o && !d->w_valid_o, "AXI valid during reset");
   }
 
-  d->clk_i = 1;
-  d->eval();
-  ctx_->timeInc(1);
-  d->clk_i = 0;
-  d->eval();
-  ctx_->timeInc(1);
+  watchdog_.tick();
+  kudu_unit::clock_cycle(d);
   ++cyc_;
 }
 
@@ -515,28 +512,31 @@ int Bench::run() {
             rd_in_flight_ == 0 && wr_in_flight_ == 0,
         "traffic left after the drain: %zu/%zu beats, %zu responses owed", exp_beats_[0].size(),
         exp_beats_[1].size(), exp_wr_resp_.size());
-  long assert_errors = static_cast<long>(ctx_->errorCount());
-  if (assert_errors) check(false, "%ld RTL assertion failures", assert_errors);
+  checker_.expect_no_rtl_errors(ctx_.get());
   dut_->final();
   std::printf("MEASURED axi_master_read_bursts %ld (beats %ld, error beats %ld)\n", reads_, beats_,
               rd_err_beats_);
   std::printf("MEASURED axi_master_write_bursts %ld (error responses %ld), resets %ld\n", writes_,
               wr_errs_, resets_);
+  std::printf("MEASURED axi_master_r_to_client_cycles min %ld max %ld, b_to_client_cycles min %ld max %ld\n",
+              r_delay_min_, r_delay_max_, b_delay_min_, b_delay_max_);
+  check(r_delay_min_ == r_delay_max_ && b_delay_min_ == b_delay_max_,
+        "R and B handshakes reach the clients after a fixed delay (R %ld..%ld, B %ld..%ld)", r_delay_min_,
+        r_delay_max_, b_delay_min_, b_delay_max_);
   std::printf("MEASURED axi_master_max_outstanding read %d write %d (spec limit %d)\n", max_rd_out_,
               max_wr_out_, kMaxOutstanding);
-  bool pass = fails_ == 0 && checks_ > 100000 && reads_ > 1000 && writes_ > 1000;
-  std::printf("RESULT unit_axi_master %s: %ld checks, %ld failed, %ld cycles\n",
-              pass ? "PASS" : "FAIL", checks_, fails_, cyc_);
-  return pass ? 0 : 1;
+  checker_.expect(checker_.checks() > 100000, "more than 100000 checks (%ld)", checker_.checks());
+  checker_.expect(reads_ > 1000 && writes_ > 1000, "more than 1000 read and write bursts (%ld, %ld)", reads_,
+                  writes_);
+  return checker_.finish(std::to_string(cyc_) + " cycles");
 }
 
 }  // namespace
 
 int main(int argc, char** argv) {
   Bench bench(argc, argv);
-  // Coverage builds write their data on every way out (tb/coverage/coverage_write.h).
-  kudu_cov::arm(Verilated::threadContextp());
-  const int status = bench.run();
-  kudu_cov::write();
-  return status;
+  // Coverage builds write their data on every way out (tb/coverage/coverage_write.h);
+  // Checker::finish writes it at the end.
+  kudu_cov::arm(bench.context());
+  return bench.run();
 }

@@ -1,11 +1,11 @@
-// Unit test of kudu_capture from the specification (sections 5.3, 5.4, 9, 10): a
-// C++ write-port responder plays the AXI master (random AW/W backpressure, random
+// Unit test of kudu_capture from the specification (sections 5.3, 5.4, 8.1, 9, 10):
+// a C++ write-port responder plays the AXI master (random AW/W backpressure, random
 // in-order B latency, optional errors) over a memory; checks capture placement and
-// burst rules, overflow, errors, abort, the status write, idle_o and reset.
+// burst rules, overflow (strobed the cycle after the push), errors, abort, the
+// 32-byte status record as one 4-beat burst, idle_o and reset.
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
-#include <cstdlib>
 #include <deque>
 #include <memory>
 #include <random>
@@ -15,8 +15,8 @@
 
 #include "Vkudu_capture.h"
 #include "kudu_model.h"
+#include "unit_bench.h"
 #include "verilated.h"
-#include "coverage_write.h"
 
 #ifndef TB_BURST_LEN
 #define TB_BURST_LEN 8
@@ -29,8 +29,11 @@ constexpr int kBurstLen = TB_BURST_LEN;  // must match the build's -GBURST_LEN
 constexpr long kFifoDepth = 16;          // capture FIFO entries
 constexpr uint32_t kPageBytes = 4096;    // AXI bursts never cross 4 KB
 constexpr uint32_t kWordBytes = 8;
+constexpr int kStatusWords = 4;          // the 32-byte status record
+constexpr uint32_t kStatusBytes = kStatusWords * kWordBytes;
 constexpr int kMasterMaxBursts = 4;      // write bursts the AXI master keeps outstanding
 constexpr int kStrobeWindow = 2;         // cycles a registered strobe may trail its cause
+constexpr int kOverflowDelay = 1;        // overflow_o the cycle after the push (section 8.1: u + 1)
 constexpr int kIdleFallSlack = 1;        // idle_o may trail new work by one cycle
 constexpr int kIdleRiseSlack = 3;        // and the end of work by three
 constexpr int kFirstBeatSlack = 4;       // cycles from a burst's turn on W to its first beat
@@ -47,8 +50,8 @@ struct BusProfile {
   int b_lat_min = 1;
   int b_lat_max = 10;
   int max_bursts = kMasterMaxBursts;
-  double err_prob = 0.0;       // BRESP error on a capture burst
-  bool status_err = false;     // BRESP error on the status burst
+  double err_prob = 0.0;    // BRESP error on a capture burst
+  bool status_err = false;  // BRESP error on the status burst
 };
 
 struct CaseSpec {
@@ -59,12 +62,12 @@ struct CaseSpec {
   uint32_t vcap_base = 0;
   int push_period = 500;
   BusProfile bus;
-  long abort_after_pushes = -1;   // raise abort_i after this many pushes
-  bool abort_on_overflow = false; // as the sequencer: abort at the first overflow
+  long abort_after_pushes = -1;    // raise abort_i after this many pushes
+  bool abort_on_overflow = false;  // as the sequencer: abort at the first overflow
   bool hold_abort_in_status = true;
-  long reset_after_cycles = -1;   // rst_ni mid-case, cycles after start_i
-  bool status = true;             // stat_req_i at the end
-  bool status_early = false;      // stat_req_i right after the last push, work still pending
+  long reset_after_cycles = -1;  // rst_ni mid-case, cycles after start_i
+  bool status = true;            // stat_req_i at the end
+  bool status_early = false;     // stat_req_i right after the last push, work still pending
   uint32_t stat_addr = 0;
   // Long backpressure to provoke overflow: AW or W held from the start until
   // hold_pushes pushes were made.
@@ -95,7 +98,8 @@ uint32_t lane_bits(int64_t value) { return static_cast<uint32_t>(value) & ((1u <
 
 class Harness {
  public:
-  explicit Harness(VerilatedContext* ctx) : ctx_(ctx), dut_(new Vkudu_capture(ctx)), rng_(0xcab7c0de) {
+  Harness(VerilatedContext* ctx, kudu_unit::Checker& checker)
+      : dut_(new Vkudu_capture(ctx)), checker_(checker), watchdog_(checker, kWatchdogCycles), rng_(0xcab7c0de) {
     dut_->clk_i = 0;
     dut_->rst_ni = 0;
     drive_idle_inputs();
@@ -103,30 +107,23 @@ class Harness {
   }
   ~Harness() { dut_->final(); }
 
-  void expect(bool ok, const char* what) {
-    ++checks_;
-    if (!ok) {
-      ++fails_;
-      if (fails_ <= 25) std::printf("FAIL cycle %ld case '%s': %s\n", cycle_, case_name_.c_str(), what);
-    }
-  }
+  bool expect(bool ok, const char* what) { return checker_.expect(ok, "%s", what); }
 
   void power_up() {
-    dut_->rst_ni = 0;
-    dut_->eval();
-    for (int iter = 0; iter < 5; ++iter) {
-      clock_edge();
-      check_quiet_in_reset();
-    }
-    dut_->rst_ni = 1;
-    dut_->eval();
+    drive_idle_inputs();
+    kudu_unit::reset_cycles(dut_.get(), 5, [&](int edge) {
+      if (edge > 0) {
+        count_cycle();
+        check_quiet_in_reset();
+      }
+    });
     clear_pulse_state();
     quiet_after_reset();
   }
 
   void run_case(const CaseSpec& spec) {
     spec_ = spec;
-    case_name_ = spec.name;
+    checker_.set_context("case '" + spec.name + "'");
     clear_pulse_state();
     ++cases_;
     const long case_limit = cycle_ + 300000 + static_cast<long>(spec.n_samples) * (spec.push_period + 40);
@@ -141,9 +138,9 @@ class Harness {
     long next_push = cycle_ + uniform(1, spec.push_period);
     bool pushing = true;
 
-    auto watchdog = [&]() {
-      if (cycle_ <= case_limit && cycle_ <= kWatchdogCycles) return false;
-      expect(false, "watchdog: the case did not finish in time");
+    auto case_watchdog = [&]() {
+      if (cycle_ <= case_limit) return false;
+      expect(false, "case watchdog: the case did not finish in time");
       std::printf("       pushes %ld accepted %ld next_u %ld next_v %ld W queue %zu B queue %zu idle_o %d\n", pushes_,
                   accepted_, next_u_, next_v_, w_queue_.size(), b_queue_.size(), dut_->idle_o);
       do_reset(3);
@@ -152,7 +149,7 @@ class Harness {
 
     // Pushes once per push_period cycles, as the sequencer's capture role does.
     while (pushing) {
-      if (watchdog()) return;
+      if (case_watchdog()) return;
       if (spec.reset_after_cycles >= 0 && cycle_ - start_cycle_ >= spec.reset_after_cycles) {
         do_reset(1 + static_cast<int>(uniform(0, 5)));
         return;
@@ -177,7 +174,7 @@ class Harness {
 
     // Drain: every accepted sample written (or discarded by abort), every B back.
     while (busy() || !idle_seen()) {
-      if (watchdog()) return;
+      if (case_watchdog()) return;
       if (spec.reset_after_cycles >= 0 && cycle_ - start_cycle_ >= spec.reset_after_cycles) {
         do_reset(2);
         return;
@@ -191,7 +188,7 @@ class Harness {
       request_status();
     }
     while (busy() || !stat_done_pending_.empty() || !idle_seen()) {
-      if (watchdog()) return;
+      if (case_watchdog()) return;
       if (spec.reset_after_cycles >= 0 && cycle_ - start_cycle_ >= spec.reset_after_cycles) {
         do_reset(2);
         return;
@@ -200,6 +197,16 @@ class Harness {
     }
     for (int iter = 0; iter < 60; ++iter) one_cycle();
     if (spec.status) expect(status_done_, "the status write completed with stat_done_o");
+    if (spec.status && status_done_) {
+      // The whole record landed at stat_addr, word w at stat_addr + 8w.
+      int words_ok = 0;
+      for (int word = 0; word < kStatusWords; ++word) {
+        auto found = memory_.find(spec.stat_addr + kWordBytes * static_cast<uint32_t>(word));
+        if (found != memory_.end() && found->second == stat_rec_[word]) ++words_ok;
+      }
+      checker_.expect(words_ok == kStatusWords, "the 32-byte status record landed whole at 0x%08x (%d of 4 words)",
+                      spec.stat_addr, words_ok);
+    }
     // Placement: every accepted sample's u and v words are in memory (unless aborted).
     if (!aborted_ && spec.cap_en) {
       long missing = 0;
@@ -209,10 +216,8 @@ class Harness {
         if (found_u == memory_.end() || found_u->second != kudu::pack_cplx(samples_[sample].u)) ++missing;
         if (found_v == memory_.end() || found_v->second != kudu::pack_cplx(samples_[sample].v)) ++missing;
       }
-      char what[160];
-      std::snprintf(what, sizeof what, "every accepted sample's u and v landed (%ld of %ld words missing)", missing,
-                    2 * accepted_);
-      expect(missing == 0, what);
+      checker_.expect(missing == 0, "every accepted sample's u and v landed (%ld of %ld words missing)", missing,
+                      2 * accepted_);
       samples_written_ += accepted_;
     }
     if (!spec.cap_en) expect(capture_words_ == 0, "nothing is written without cap_en");
@@ -221,13 +226,18 @@ class Harness {
   long uniform(long lo, long hi) { return std::uniform_int_distribution<long>(lo, hi)(rng_); }
   double chance() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_); }
 
-  long checks_ = 0, fails_ = 0, cycle_ = 0, cases_ = 0;
+  long cycle_ = 0, cases_ = 0;
   long bursts_ = 0, full_bursts_ = 0, single_bursts_ = 0, page_cut_bursts_ = 0, samples_written_ = 0;
   long overflows_ = 0, wr_errors_ = 0, status_writes_ = 0, status_errors_ = 0, resets_ = 0;
   long aborts_ = 0, aborts_completed_ = 0, bursts_done_after_abort_ = 0, ambiguous_pushes_ = 0;
-  long capture_words_ = 0;
+  long capture_words_ = 0, status_bursts_ = 0;
 
  private:
+  void count_cycle() {
+    watchdog_.tick();
+    ++cycle_;
+  }
+
   void clear_pulse_state() {
     samples_.clear();
     memory_.clear();
@@ -279,7 +289,7 @@ class Harness {
     dut_->wr_resp_err_i = 0;
     dut_->stat_req_i = 0;
     dut_->stat_addr_i = 0;
-    for (int word = 0; word < 4; ++word) dut_->stat_rec_i[word] = 0;
+    for (int word = 0; word < 2 * kStatusWords; ++word) dut_->stat_rec_i[word] = 0;
   }
 
   void check_quiet_in_reset() {
@@ -287,16 +297,6 @@ class Harness {
     expect(!dut_->wr_data_valid_o, "no write data in reset");
     expect(!dut_->overflow_o && !dut_->wr_err_o && !dut_->stat_done_o, "no strobe in reset");
     expect(dut_->idle_o, "idle_o high in reset");
-  }
-
-  void clock_edge() {
-    ctx_->timeInc(1);
-    dut_->clk_i = 1;
-    dut_->eval();
-    ++cycle_;
-    ctx_->timeInc(1);
-    dut_->clk_i = 0;
-    dut_->eval();
   }
 
   // Out of reset, before any start_i: idle and silent whatever the other inputs do.
@@ -307,22 +307,18 @@ class Harness {
       expect(!dut_->wr_req_valid_o, "no write request after reset");
       expect(dut_->idle_o, "idle_o high after reset");
       expect(!dut_->overflow_o && !dut_->wr_err_o && !dut_->stat_done_o, "no strobe after reset");
-      clock_edge();
+      count_cycle();
+      kudu_unit::clock_cycle(dut_.get());
     }
     dut_->wr_req_ready_i = 0;
   }
 
   void do_reset(int hold_cycles) {
-    dut_->rst_ni = 0;
     drive_idle_inputs();
-    dut_->eval();
-    check_quiet_in_reset();
-    for (int iter = 0; iter < hold_cycles; ++iter) {
-      clock_edge();
+    kudu_unit::reset_cycles(dut_.get(), hold_cycles, [&](int edge) {
+      if (edge > 0) count_cycle();
       check_quiet_in_reset();
-    }
-    dut_->rst_ni = 1;
-    dut_->eval();
+    });
     clear_pulse_state();
     abort_ = false;
     push_now_ = false;
@@ -340,8 +336,7 @@ class Harness {
   void request_status() {
     status_requested_ = true;
     stat_req_now_ = true;
-    stat_rec_[0] = rng_();
-    stat_rec_[1] = rng_();
+    for (uint64_t& word : stat_rec_) word = rng_();
     one_cycle();
     stat_req_now_ = false;
   }
@@ -401,13 +396,13 @@ class Harness {
     dut_->stat_req_i = stat_req_now_;
     if (stat_req_now_ || stat_pending_) {
       dut_->stat_addr_i = spec_.stat_addr;
-      dut_->stat_rec_i[0] = static_cast<uint32_t>(stat_rec_[0]);
-      dut_->stat_rec_i[1] = static_cast<uint32_t>(stat_rec_[0] >> 32);
-      dut_->stat_rec_i[2] = static_cast<uint32_t>(stat_rec_[1]);
-      dut_->stat_rec_i[3] = static_cast<uint32_t>(stat_rec_[1] >> 32);
+      for (int word = 0; word < kStatusWords; ++word) {
+        dut_->stat_rec_i[2 * word] = static_cast<uint32_t>(stat_rec_[word]);
+        dut_->stat_rec_i[2 * word + 1] = static_cast<uint32_t>(stat_rec_[word] >> 32);
+      }
     } else {
       dut_->stat_addr_i = static_cast<uint32_t>(rng_());
-      for (int word = 0; word < 4; ++word) dut_->stat_rec_i[word] = static_cast<uint32_t>(rng_());
+      for (int word = 0; word < 2 * kStatusWords; ++word) dut_->stat_rec_i[word] = static_cast<uint32_t>(rng_());
     }
     // The master: AW ready at random, at most max_bursts outstanding; W taken only
     // for a burst whose AW was accepted; B in order after a random latency.
@@ -427,28 +422,29 @@ class Harness {
   }
 
   void check_strobes() {
-    // overflow_o: one per push that found the FIFO full.
+    // overflow_o: one per push that found the FIFO full, in the cycle after that push.
     if (dut_->overflow_o) {
       ++overflows_;
       overflow_seen_ = true;
       expect(!pending_push_.empty(), "overflow_o only for a push");
       if (!pending_push_.empty()) {
         const PendingPush& push = pending_push_.front();
-        char what[200];
-        std::snprintf(what, sizeof what, "overflow_o for a push that found the FIFO not full (occupancy %ld to %ld)",
-                      push.occ_low, push.occ_high);
-        expect(push.verdict != Verdict::Accept, what);
+        checker_.expect(push.verdict != Verdict::Accept,
+                        "overflow_o for a push that found the FIFO not full (occupancy %ld to %ld)", push.occ_low,
+                        push.occ_high);
+        checker_.expect(cycle_ == push.cycle + kOverflowDelay,
+                        "overflow_o %ld cycles after its push, expected %d (the sequencer sees it at u + 1)",
+                        cycle_ - push.cycle, kOverflowDelay);
         if (push.stored) samples_.pop_back();
         ++dropped_;
         pending_push_.pop_front();
         if (next_u_ > accepted_) expect(false, "a burst covered a dropped sample");
       }
     }
-    while (!pending_push_.empty() && pending_push_.front().deadline < cycle_) {
+    while (!pending_push_.empty() && pending_push_.front().cycle + kOverflowDelay < cycle_) {
       const PendingPush& push = pending_push_.front();
-      char what[200];
-      std::snprintf(what, sizeof what, "overflow_o for a push that found the FIFO full (occupancy %ld)", push.occ_low);
-      expect(push.verdict != Verdict::Drop, what);
+      checker_.expect(push.verdict != Verdict::Drop,
+                      "overflow_o in the cycle after a push that found the FIFO full (occupancy %ld)", push.occ_low);
       if (push.stored) ++accepted_;
       pending_push_.pop_front();
     }
@@ -481,8 +477,8 @@ class Harness {
     // busy_history_[0] is the model's state now, [1] a cycle ago, and so on.
     // An abort just after a push may discard that sample or not yet: idle_o must
     // not rise while it may still be stored, and may rise once it is discarded.
-    const bool maybe_busy = busy() || (spec_.cap_en && !pending_push_.empty()) ||
-                            (aborted_ && cycle_ - abort_cycle_ <= 1);
+    const bool maybe_busy =
+        busy() || (spec_.cap_en && !pending_push_.empty()) || (aborted_ && cycle_ - abort_cycle_ <= 1);
     for (int index = 4; index > 0; --index) {
       busy_history_[index] = busy_history_[index - 1];
       maybe_busy_history_[index] = maybe_busy_history_[index - 1];
@@ -493,12 +489,11 @@ class Harness {
     for (int index = 0; index <= kIdleFallSlack; ++index) busy_recent = busy_recent && busy_history_[index];
     bool idle_long = true;
     for (int index = 0; index <= kIdleRiseSlack; ++index) idle_long = idle_long && !maybe_busy_history_[index];
-    if (dut_->idle_o) {
-      char what[200];
-      std::snprintf(what, sizeof what, "idle_o only with nothing pending (accepted %ld, v written to %ld, W queue %zu, "
-                    "B queue %zu, status %d)", accepted_, next_v_, w_queue_.size(), b_queue_.size(), stat_pending_);
-      expect(!busy_recent, what);
-    }
+    if (dut_->idle_o)
+      checker_.expect(!busy_recent,
+                      "idle_o only with nothing pending (accepted %ld, v written to %ld, W queue %zu, B queue %zu, "
+                      "status %d)",
+                      accepted_, next_v_, w_queue_.size(), b_queue_.size(), stat_pending_);
     if (idle_long) expect(dut_->idle_o, "idle_o once nothing is pending or outstanding");
   }
 
@@ -527,22 +522,24 @@ class Harness {
   void accept_request(uint32_t addr, int len) {
     ++bursts_;
     const int beats = len + 1;
-    char what[240];
-    std::snprintf(what, sizeof what, "burst at 0x%08x of %d beats stays inside its 4 KB page", addr, beats);
-    expect((addr % kPageBytes) + kWordBytes * static_cast<uint32_t>(beats) <= kPageBytes, what);
-    std::snprintf(what, sizeof what, "burst of %d beats within BURST_LEN %d", beats, kBurstLen);
-    expect(beats >= 1 && beats <= kBurstLen, what);
+    checker_.expect((addr % kPageBytes) + kWordBytes * static_cast<uint32_t>(beats) <= kPageBytes,
+                    "burst at 0x%08x of %d beats stays inside its 4 KB page", addr, beats);
     if (stat_pending_ && addr == spec_.stat_addr && !status_issued_) {
+      // The status record: one INCR burst of its four words at the 32-byte
+      // aligned status address, whatever BURST_LEN.
       status_issued_ = true;
-      expect(beats == 2, "the status record is one 2-beat burst");
+      ++status_bursts_;
+      checker_.expect(beats == kStatusWords, "the status record is one 4-beat burst (%d beats)", beats);
+      checker_.expect(addr % kStatusBytes == 0, "the status burst starts 32-byte aligned (0x%08x)", addr);
       expect(rise_status_ready_, "the status write waits for an empty FIFO and every capture response");
       w_queue_.push_back({BurstKind::Status, addr, 0, beats, 0});
       return;
     }
-    if (aborted_) {
-      std::snprintf(what, sizeof what, "no capture burst starts after abort_i (abort from cycle %ld)", abort_cycle_);
-      expect(cycle_ <= abort_cycle_, what);
-    }
+    checker_.expect(beats >= 1 && beats <= kBurstLen, "capture burst of %d beats within BURST_LEN %d", beats,
+                    kBurstLen);
+    if (aborted_)
+      checker_.expect(cycle_ <= abort_cycle_, "no capture burst starts after abort_i (abort from cycle %ld)",
+                      abort_cycle_);
     expect(spec_.cap_en, "no capture burst without cap_en");
     BurstKind kind;
     long first_sample;
@@ -550,22 +547,21 @@ class Harness {
       kind = BurstKind::U;
       first_sample = next_u_;
       const uint32_t expected = spec_.ucap_base + kWordBytes * static_cast<uint32_t>(next_u_);
-      std::snprintf(what, sizeof what, "u burst address 0x%08x is ucap_base + 8*%ld = 0x%08x", addr, next_u_, expected);
-      expect(addr == expected, what);
-      std::snprintf(what, sizeof what, "u burst of %d beats holds only samples already pushed (%ld waiting)", beats,
-                    rise_available_ - next_u_);
-      expect(next_u_ + beats <= rise_available_, what);
+      checker_.expect(addr == expected, "u burst address 0x%08x is ucap_base + 8*%ld = 0x%08x", addr, next_u_,
+                      expected);
+      checker_.expect(next_u_ + beats <= rise_available_,
+                      "u burst of %d beats holds only samples already pushed (%ld waiting)", beats,
+                      rise_available_ - next_u_);
       const uint32_t v_addr = spec_.vcap_base + kWordBytes * static_cast<uint32_t>(next_u_);
       const long room_u = (kPageBytes - expected % kPageBytes) / kWordBytes;
       const long room_v = (kPageBytes - v_addr % kPageBytes) / kWordBytes;
-      std::snprintf(what, sizeof what, "the v burst of the same %d samples at 0x%08x stays inside its 4 KB page", beats,
-                    v_addr);
-      expect(beats <= room_v, what);
+      checker_.expect(beats <= room_v, "the v burst of the same %d samples at 0x%08x stays inside its 4 KB page", beats,
+                      v_addr);
       const long lower = std::min<long>({kBurstLen, rise_min_waiting_, room_u, room_v});
-      std::snprintf(what, sizeof what,
-                    "u burst of %d beats is min(BURST_LEN, samples waiting %ld, u page room %ld, v page room %ld) = %ld",
-                    beats, rise_min_waiting_, room_u, room_v, lower);
-      expect(beats >= lower, what);
+      checker_.expect(beats >= lower,
+                      "u burst of %d beats is min(BURST_LEN, samples waiting %ld, u page room %ld, v page room %ld) = "
+                      "%ld",
+                      beats, rise_min_waiting_, room_u, room_v, lower);
       if (beats == kBurstLen) ++full_bursts_;
       if (beats == 1) ++single_bursts_;
       if ((beats == room_u || beats == room_v) && beats < kBurstLen && beats < rise_min_waiting_) ++page_cut_bursts_;
@@ -576,9 +572,8 @@ class Harness {
       kind = BurstKind::V;
       first_sample = next_v_;
       const uint32_t expected = spec_.vcap_base + kWordBytes * static_cast<uint32_t>(next_v_);
-      std::snprintf(what, sizeof what, "v burst address 0x%08x is vcap_base + 8*%ld = 0x%08x (after its u burst)", addr,
-                    next_v_, expected);
-      expect(addr == expected, what);
+      checker_.expect(addr == expected, "v burst address 0x%08x is vcap_base + 8*%ld = 0x%08x (after its u burst)",
+                      addr, next_v_, expected);
       expect(beats == pending_v_beats_, "the v burst carries the same samples as the u burst before it");
       next_v_ += beats;
       expect_v_ = false;
@@ -611,17 +606,16 @@ class Harness {
         const uint32_t addr = burst.addr + kWordBytes * static_cast<uint32_t>(burst.sent);
         uint64_t expected = 0;
         if (burst.kind == BurstKind::Status) {
-          expected = stat_rec_[burst.sent];
+          expected = burst.sent < kStatusWords ? stat_rec_[burst.sent] : 0;
         } else {
           const long sample = burst.first_sample + burst.sent;
           if (sample < static_cast<long>(samples_.size()))
             expected = kudu::pack_cplx(burst.kind == BurstKind::U ? samples_[sample].u : samples_[sample].v);
           ++capture_words_;
         }
-        char what[200];
-        std::snprintf(what, sizeof what, "%s beat %d at 0x%08x: data 0x%016llx equals 0x%016llx", kind_name(burst.kind),
-                      burst.sent, addr, static_cast<unsigned long long>(data), static_cast<unsigned long long>(expected));
-        expect(data == expected, what);
+        checker_.expect(data == expected, "%s beat %d at 0x%08x: data 0x%016llx equals 0x%016llx",
+                        kind_name(burst.kind), burst.sent, addr, static_cast<unsigned long long>(data),
+                        static_cast<unsigned long long>(expected));
         expect(last == (burst.sent == burst.beats - 1), "W last on the final beat of each burst only");
         expect(memory_.find(addr) == memory_.end(), "each address is written once");
         memory_[addr] = data;
@@ -641,7 +635,7 @@ class Harness {
     // Verdict from the FIFO occupancy: entries are freed once the v burst of
     // their samples has gone out; the cycle of that last beat is either way.
     PendingPush push;
-    push.deadline = cycle_ + kStrobeWindow;
+    push.cycle = cycle_;
     push.stored = spec_.cap_en;
     push.occ_high = occupancy_high();
     push.occ_low = occupancy_low();
@@ -705,39 +699,34 @@ class Harness {
     check_requests();
     check_write_data();
     note_push();
-    ctx_->timeInc(1);
-    dut_->clk_i = 1;
-    dut_->eval();
-    ++cycle_;
+    count_cycle();
+    kudu_unit::clock_cycle(dut_.get());
     commit_edge();
-    ctx_->timeInc(1);
-    dut_->clk_i = 0;
-    dut_->eval();
   }
 
   enum class Verdict { Accept, Drop, Either };
   struct PendingPush {
-    long deadline = 0;
+    long cycle = 0;
     bool stored = true;
     long occ_high = 0;
     long occ_low = 0;
     Verdict verdict = Verdict::Accept;
   };
 
-  VerilatedContext* ctx_;
   std::unique_ptr<Vkudu_capture> dut_;
+  kudu_unit::Checker& checker_;
+  kudu_unit::Watchdog watchdog_;
   std::mt19937_64 rng_;
-  std::string case_name_;
   CaseSpec spec_;
-  std::vector<Sample> samples_;                 // pushed samples, dropped ones removed
+  std::vector<Sample> samples_;  // pushed samples, dropped ones removed
   std::unordered_map<uint32_t, uint64_t> memory_;
-  std::deque<WriteBurst> w_queue_;              // accepted AW, W beats still owed
+  std::deque<WriteBurst> w_queue_;  // accepted AW, W beats still owed
   std::deque<Response> b_queue_;
   std::deque<PendingPush> pending_push_;
   std::deque<long> wr_err_pending_;
   std::deque<std::pair<long, bool>> stat_done_pending_;
   Sample push_sample_;
-  uint64_t stat_rec_[2] = {0, 0};
+  uint64_t stat_rec_[kStatusWords] = {0, 0, 0, 0};
   long pushes_ = 0, accepted_ = 0, dropped_ = 0;
   long next_u_ = 0, next_v_ = 0, freed_ = 0;
   long pending_v_beats_ = 0;
@@ -781,7 +770,8 @@ CaseSpec base_case(Harness& harness, const std::string& name, int samples) {
   spec.n_samples = samples;
   spec.ucap_base = pick_base(harness, 0x40000000u);
   spec.vcap_base = pick_base(harness, 0x50000000u);
-  spec.stat_addr = 0x70000000u + static_cast<uint32_t>(harness.uniform(0, 255)) * 16u;
+  // 32-byte aligned, anywhere in a page, the last record of a page included.
+  spec.stat_addr = 0x70000000u + static_cast<uint32_t>(harness.uniform(0, 255)) * kStatusBytes;
   return spec;
 }
 
@@ -805,19 +795,25 @@ int main(int argc, char** argv) {
   ctx->commandArgs(argc, argv);
   // Coverage builds write their data on every way out (tb/coverage/coverage_write.h).
   kudu_cov::arm(ctx.get());
-  Harness harness(ctx.get());
+  const std::string suffix = kBurstLen == 8 ? "" : "_bl" + std::to_string(kBurstLen);
+  kudu_unit::Checker checker("unit_capture" + suffix, 25);
+  Harness harness(ctx.get(), checker);
   harness.power_up();
 
   // Directed: one sample per microsecond, an ideal bus, then the status record.
-  {
-    CaseSpec spec = base_case(harness, "directed 40 samples every 500 cycles", 40);
-    harness.run_case(spec);
-  }
+  harness.run_case(base_case(harness, "directed 40 samples every 500 cycles", 40));
   // Directed: small counts, fast pushes, pages cut near the bases.
   for (int samples : {1, 2, 7, 8, 9, 16, 17, 33}) {
     CaseSpec spec = base_case(harness, "directed " + std::to_string(samples) + " samples", samples);
     spec.push_period = kMinPushPeriod;
     spec.bus.w_ready_prob = 0.5;
+    harness.run_case(spec);
+  }
+  // The status record at the first and the last 32 bytes of a 4 KB page.
+  for (uint32_t offset : {0u, kPageBytes - kStatusBytes}) {
+    CaseSpec spec = base_case(harness, "status record at page offset " + std::to_string(offset), 5);
+    spec.stat_addr = 0x70010000u + offset;
+    spec.bus.w_ready_prob = 0.6;
     harness.run_case(spec);
   }
   // Overflow: AW held, then W held, while pushes continue past 16 entries.
@@ -917,22 +913,20 @@ int main(int argc, char** argv) {
     }
     harness.run_case(spec);
   }
+  checker.set_context("");
 
-  const bool exercised = harness.full_bursts_ > 0 && harness.single_bursts_ > 0 && harness.page_cut_bursts_ > 0 &&
-                         harness.overflows_ >= 8 && harness.wr_errors_ > 0 && harness.status_writes_ > 50 &&
-                         harness.status_errors_ > 0 && harness.resets_ > 5 && harness.aborts_completed_ > 4 &&
-                         harness.bursts_done_after_abort_ > 0 && harness.samples_written_ > 5000;
-  const bool pass = harness.fails_ == 0 && exercised && harness.cycle_ < kWatchdogCycles;
-  std::printf("MEASURED capture_bursts=%ld full=%ld single=%ld cut_at_4k=%ld samples_written=%ld overflows=%ld "
-              "ambiguous_pushes=%ld wr_err=%ld status_writes=%ld status_errors=%ld aborts=%ld "
+  std::printf("MEASURED capture%s_bursts=%ld full=%ld single=%ld cut_at_4k=%ld samples_written=%ld overflows=%ld "
+              "ambiguous_pushes=%ld wr_err=%ld status_writes=%ld status_bursts=%ld status_errors=%ld aborts=%ld "
               "bursts_finished_after_abort=%ld resets=%ld\n",
-              harness.bursts_, harness.full_bursts_, harness.single_bursts_, harness.page_cut_bursts_,
+              suffix.c_str(), harness.bursts_, harness.full_bursts_, harness.single_bursts_, harness.page_cut_bursts_,
               harness.samples_written_, harness.overflows_, harness.ambiguous_pushes_, harness.wr_errors_,
-              harness.status_writes_, harness.status_errors_, harness.aborts_, harness.bursts_done_after_abort_,
-              harness.resets_);
-  std::printf("RESULT %s unit_capture BURST_LEN=%d: %ld checks, %ld cases, %ld cycles, %ld failures%s\n",
-              pass ? "PASS" : "FAIL", kBurstLen, harness.checks_, harness.cases_, harness.cycle_, harness.fails_,
-              exercised ? "" : ", coverage of the cases incomplete");
-  kudu_cov::write();
-  return pass ? 0 : 1;
+              harness.status_writes_, harness.status_bursts_, harness.status_errors_, harness.aborts_,
+              harness.bursts_done_after_abort_, harness.resets_);
+  checker.expect(harness.full_bursts_ > 0 && harness.single_bursts_ > 0 && harness.page_cut_bursts_ > 0 &&
+                     harness.overflows_ >= 8 && harness.wr_errors_ > 0 && harness.status_writes_ > 50 &&
+                     harness.status_errors_ > 0 && harness.resets_ > 5 && harness.aborts_completed_ > 4 &&
+                     harness.bursts_done_after_abort_ > 0 && harness.samples_written_ > 5000,
+                 "coverage of the cases: burst kinds, overflows, errors, status writes, resets, aborts");
+  return checker.finish("BURST_LEN=" + std::to_string(kBurstLen) + ", " + std::to_string(harness.cases_) + " cases, " +
+                        std::to_string(harness.cycle_) + " cycles");
 }

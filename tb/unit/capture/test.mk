@@ -1,13 +1,22 @@
-# kudu_capture against a C++ write-port responder, built at BURST_LEN 8 and 4.
-TESTS += tb_capture tb_capture_bl4
+# kudu_capture against a C++ write-port responder, built at BURST_LEN 8, 4 and 2
+# (at 2 the 4-beat status record is longer than BURST_LEN), with the formal
+# flow's port properties of the status write bound in (flow/formal/kudu_props_capture.sv).
+TESTS += tb_capture tb_capture_bl4 tb_capture_bl2
 tb_capture_TOP := kudu_capture
-tb_capture_RTL := rtl/kudu_pkg.sv rtl/kudu_storage.sv rtl/kudu_fifo.sv rtl/kudu_capture.sv
+tb_capture_RTL := rtl/kudu_pkg.sv rtl/kudu_storage.sv rtl/kudu_fifo.sv rtl/kudu_capture.sv \
+  flow/formal/kudu_props_capture.sv tb/unit/capture/kudu_bind_capture.sv
 tb_capture_CPP := tb/unit/capture/tb_capture.cpp tb/model/kudu_model.cpp
 tb_capture_VFLAGS := -GDATA_W=18 -GBURST_LEN=8 -CFLAGS -DTB_BURST_LEN=8
 tb_capture_bl4_TOP := kudu_capture
 tb_capture_bl4_RTL := $(tb_capture_RTL)
 tb_capture_bl4_CPP := $(tb_capture_CPP)
 tb_capture_bl4_VFLAGS := -GDATA_W=18 -GBURST_LEN=4 -CFLAGS -DTB_BURST_LEN=4
+tb_capture_bl2_TOP := kudu_capture
+tb_capture_bl2_RTL := $(tb_capture_RTL)
+tb_capture_bl2_CPP := $(tb_capture_CPP)
+tb_capture_bl2_VFLAGS := -GDATA_W=18 -GBURST_LEN=2 -CFLAGS -DTB_BURST_LEN=2
 RUNS += unit_capture
-unit_capture_DEPS = $(BIN_tb_capture) $(BIN_tb_capture_bl4)
-unit_capture_CMD = $(BIN_tb_capture) $(VRUN_ARGS) +verilator+seed+41 && $(BIN_tb_capture_bl4) $(VRUN_ARGS) +verilator+seed+42
+unit_capture_DEPS = $(BIN_tb_capture) $(BIN_tb_capture_bl4) $(BIN_tb_capture_bl2)
+unit_capture_CMD = $(BIN_tb_capture) $(VRUN_ARGS) +verilator+seed+41 && \
+  $(BIN_tb_capture_bl4) $(VRUN_ARGS) +verilator+seed+42 && \
+  $(BIN_tb_capture_bl2) $(VRUN_ARGS) +verilator+seed+43

@@ -2,14 +2,14 @@
 // a_r·b_i + a_i·b_r) at latency 3, the valid pipeline, corners and reset.
 #include <cstdint>
 #include <cstdio>
-#include <cstdlib>
 #include <deque>
 #include <memory>
 #include <random>
+#include <string>
 
 #include "Vkudu_tb_cmul.h"
+#include "unit_bench.h"
 #include "verilated.h"
-#include "coverage_write.h"
 
 namespace {
 
@@ -31,48 +31,35 @@ int64_t sign_extend(uint64_t raw, int width) {
 
 class Harness {
  public:
-  explicit Harness(VerilatedContext* ctx) : dut_(new Vkudu_tb_cmul(ctx)) {
+  Harness(VerilatedContext* ctx, kudu_unit::Checker& checker)
+      : dut_(new Vkudu_tb_cmul(ctx)), checker_(checker), watchdog_(checker, kWatchdogCycles) {
     dut_->clk_i = 0;
     dut_->rst_ni = 1;
     dut_->eval();
   }
 
   void expect(bool ok, const char* what, const Beat& beat) {
-    ++checks_;
-    if (!ok && ++fails_ <= 10)
-      std::printf("FAIL cycle %ld: %s (a=%lld%+lldi b=%lld%+lldi)\n", cycles_, what,
-                  static_cast<long long>(sign_extend(beat.a_re, 18)),
-                  static_cast<long long>(sign_extend(beat.a_im, 18)),
-                  static_cast<long long>(sign_extend(beat.b_re, 18)),
-                  static_cast<long long>(sign_extend(beat.b_im, 18)));
+    checker_.expect(ok, "%s (a=%lld%+lldi b=%lld%+lldi)", what, static_cast<long long>(sign_extend(beat.a_re, 18)),
+                    static_cast<long long>(sign_extend(beat.a_im, 18)),
+                    static_cast<long long>(sign_extend(beat.b_re, 18)),
+                    static_cast<long long>(sign_extend(beat.b_im, 18)));
   }
 
   void assert_reset() {
-    dut_->rst_ni = 0;
-    dut_->eval();
+    kudu_unit::assert_reset(dut_.get());
     expect(!dut_->sq_valid_o && !dut_->odd_valid_o, "valid_o low at once in reset", Beat{});
     history_.clear();
   }
-  void release_reset() {
-    dut_->rst_ni = 1;
-    dut_->eval();
-  }
+  void release_reset() { kudu_unit::release_reset(dut_.get()); }
 
   void cycle(const Beat& beat) {
-    if (++cycles_ > kWatchdogCycles) {
-      std::printf("RESULT FAIL unit_cmul: watchdog after %ld cycles\n", cycles_);
-      std::exit(1);
-    }
+    watchdog_.tick();
     dut_->valid_i = beat.valid;
     dut_->a_re_i = beat.a_re & 0x3ffff;
     dut_->a_im_i = beat.a_im & 0x3ffff;
     dut_->b_re_i = beat.b_re & 0x7ffff;
     dut_->b_im_i = beat.b_im & 0x7ffff;
-    dut_->eval();
-    dut_->clk_i = 1;
-    dut_->eval();
-    dut_->clk_i = 0;
-    dut_->eval();
+    kudu_unit::clock_cycle(dut_.get());
     if (!dut_->rst_ni) {
       expect(!dut_->sq_valid_o && !dut_->odd_valid_o, "valid_o low in reset", beat);
       return;
@@ -90,7 +77,7 @@ class Harness {
     }
   }
 
-  long checks_ = 0, fails_ = 0, products_ = 0;
+  long products_ = 0;
 
  private:
   void check_product(const Beat& beat, int a_w, int b_w, uint64_t got_re, uint64_t got_im, const char* name) {
@@ -100,17 +87,16 @@ class Harness {
     const int64_t want_im = ar * bi + ai * br;
     const int out_w = a_w + b_w + 1;
     const int64_t re = sign_extend(got_re, out_w), im = sign_extend(got_im, out_w);
-    ++checks_;
-    if ((re != want_re || im != want_im) && ++fails_ <= 10)
-      std::printf("FAIL %s (%lld%+lldi)(%lld%+lldi): expected %lld%+lldi, got %lld%+lldi\n", name,
-                  static_cast<long long>(ar), static_cast<long long>(ai), static_cast<long long>(br),
-                  static_cast<long long>(bi), static_cast<long long>(want_re),
-                  static_cast<long long>(want_im), static_cast<long long>(re), static_cast<long long>(im));
+    checker_.expect(re == want_re && im == want_im, "%s (%lld%+lldi)(%lld%+lldi): expected %lld%+lldi, got %lld%+lldi",
+                    name, static_cast<long long>(ar), static_cast<long long>(ai), static_cast<long long>(br),
+                    static_cast<long long>(bi), static_cast<long long>(want_re), static_cast<long long>(want_im),
+                    static_cast<long long>(re), static_cast<long long>(im));
   }
 
   std::unique_ptr<Vkudu_tb_cmul> dut_;
   std::deque<Beat> history_;
-  long cycles_ = 0;
+  kudu_unit::Checker& checker_;
+  kudu_unit::Watchdog watchdog_;
 };
 
 }  // namespace
@@ -120,7 +106,8 @@ int main(int argc, char** argv) {
   ctx->commandArgs(argc, argv);
   // Coverage builds write their data on every way out (tb/coverage/coverage_write.h).
   kudu_cov::arm(ctx.get());
-  Harness harness(ctx.get());
+  kudu_unit::Checker checker("unit_cmul", 10);
+  Harness harness(ctx.get(), checker);
   std::mt19937 rng(0x5eed0005);
   auto random_beat = [&](int valid_pct) {
     return Beat{static_cast<int>(rng() % 100) < valid_pct, rng(), rng(), rng(), rng()};
@@ -152,9 +139,8 @@ int main(int argc, char** argv) {
   for (int iter = 0; iter < 5; ++iter) harness.cycle(Beat{});
 
   std::printf("MEASURED cmul_products=%ld\n", harness.products_);
-  const bool pass = harness.fails_ == 0 && harness.products_ > 100000 && resets > 0;
-  std::printf("RESULT %s unit_cmul: %ld checks, %ld products at latency %d, %d resets, %ld failures\n",
-              pass ? "PASS" : "FAIL", harness.checks_, harness.products_, kLatency, resets, harness.fails_);
-  kudu_cov::write();
-  return pass ? 0 : 1;
+  checker.expect(harness.products_ > 100000, "more than 100000 products checked (%ld)", harness.products_);
+  checker.expect(resets > 0, "a reset in operation");
+  return checker.finish(std::to_string(harness.products_) + " products at latency " + std::to_string(kLatency) + ", " +
+                        std::to_string(resets) + " resets");
 }

@@ -1,41 +1,49 @@
 // Unit test of kudu_ctrl_path against kudu::controller(), driven as the block
-// drives it (tick every 128 cycles, detector output 2 cycles later, table pop at
-// the tick): random and directed coefficients and every saturation point,
-// fb_en/ff_en off, drive_en off, force_zero (also held over a driving DAC load),
-// role pass-through, reset in operation.
+// drives it (tick every 128 cycles, the ADC capture adc_delay cycles after the
+// tick, detector output 2 cycles after the capture, table pop at the tick):
+// random and directed coefficients and every saturation point, fb_en/ff_en off,
+// drive_en off, force_zero (also held over a driving DAC load), role
+// pass-through, every capture delay 0 to 14, reset in operation.
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
-#include <cstdlib>
 #include <deque>
 #include <memory>
 #include <random>
+#include <string>
 #include <vector>
 
 #include "Vkudu_ctrl_path.h"
 #include "kudu_model.h"
+#include "unit_bench.h"
 #include "verilated.h"
-#include "coverage_write.h"
 
 namespace {
 
 constexpr int kDataW = 18;
 constexpr int64_t kFs = int64_t{1} << (kDataW - 1);  // full scale, 2^17
 constexpr uint32_t kMask = (1u << kDataW) - 1;
-constexpr int kSampleDiv = 128;          // smallest legal SAMPLE_DIV: the tightest schedule
-constexpr int kDetDelay = 2;             // IF mux register + detector latency
-constexpr int kTargetLatency = 32;       // the specification's L_CTRL bound
-constexpr long kWatchdogCycles = 2000000;  // the test needs about 1.1 million
+constexpr int kSampleDiv = 128;            // smallest legal SAMPLE_DIV: the tightest schedule
+constexpr int kDetDelay = 2;               // capture to detector output (IF mux register + detector)
+constexpr int kTargetLatency = 32;         // the specification's bound on strobe to DAC
+constexpr int kDelayMax = 14;              // largest ADC capture delay
+constexpr long kWatchdogCycles = 2500000;  // the test needs about 1.3 million
 // The DAC-load cycle (pre_update) of the specification's schedule (section 6.3),
-// counted from the tick: where the directed force_zero windows are placed.
-constexpr int kSpecLoadCycle = 17;
+// counted from the capture: where the directed force_zero windows are placed.
+constexpr int kSpecLoadFromCapture = 17;
 
-// sample_role_t packed: active[22] first[21] slope[20:19] drive_en[18] capture[17] beam[16] index[15:0]
-constexpr uint32_t kRoleActive = 1u << 22, kRoleFirst = 1u << 21, kRoleDriveEn = 1u << 18;
-constexpr uint32_t kRoleCapture = 1u << 17, kRoleBeam = 1u << 16, kRoleMask = (1u << 23) - 1;
-uint32_t role_word(bool active, bool first, int slope, bool drive_en, bool capture, bool beam, int index) {
-  return (active ? kRoleActive : 0) | (first ? kRoleFirst : 0) | (static_cast<uint32_t>(slope & 3) << 19) |
-         (drive_en ? kRoleDriveEn : 0) | (capture ? kRoleCapture : 0) | (beam ? kRoleBeam : 0) |
-         (static_cast<uint32_t>(index) & 0xffff);
+// sample_role_t packed: active[25] first[24] last[23] slope[22:21] next_slope[20:19]
+// drive_en[18] capture[17] beam[16] index[15:0]
+constexpr uint32_t kRoleActive = 1u << 25, kRoleFirst = 1u << 24, kRoleLast = 1u << 23;
+constexpr int kRoleSlopeShift = 21, kRoleNextSlopeShift = 19;
+constexpr uint32_t kRoleDriveEn = 1u << 18, kRoleCapture = 1u << 17, kRoleBeam = 1u << 16;
+constexpr uint32_t kRoleMask = (1u << 26) - 1;
+uint32_t role_word(bool active, bool first, bool last, int slope, int next_slope, bool drive_en, bool capture,
+                   bool beam, int index) {
+  return (active ? kRoleActive : 0) | (first ? kRoleFirst : 0) | (last ? kRoleLast : 0) |
+         (static_cast<uint32_t>(slope & 3) << kRoleSlopeShift) |
+         (static_cast<uint32_t>(next_slope & 3) << kRoleNextSlopeShift) | (drive_en ? kRoleDriveEn : 0) |
+         (capture ? kRoleCapture : 0) | (beam ? kRoleBeam : 0) | (static_cast<uint32_t>(index) & 0xffff);
 }
 
 int64_t sx(uint32_t raw) { return kudu::sign_extend(raw, kDataW); }
@@ -43,22 +51,24 @@ uint32_t bits(int64_t value) { return static_cast<uint32_t>(value) & kMask; }
 
 // What one sample presents to the controller.
 struct SampleStim {
-  bool start_pulse = false;      // the active set changes at this sample's tick
-  kudu::Descriptor active;       // C, D, u0, fb_en, ff_en in effect for this sample
+  bool start_pulse = false;  // the active set (and the ADC delay) changes at this sample's tick
+  kudu::Descriptor active;   // C, D, u0, fb_en, ff_en in effect for this sample
+  int delay = 0;             // ADC capture delay of the pulse, taken with start_pulse
   bool pop = false;
   kudu::TableEntry entry;
   kudu::Cplx iq;
-  uint32_t role = 0;             // role for this sample (from the cycle after its tick)
-  bool random_role = false;      // role_i random every cycle: only the DAC-load cycle may count
-  int abort_offset = -1;         // cycle offset of an abort seen by the sequencer, -1 none
-  int force_from = -1;           // force_zero_i held high over these offsets, the role kept
+  uint32_t role = 0;         // role for this sample (from the cycle after its tick)
+  bool random_role = false;  // role_i random every cycle: only the DAC-load cycle may count
+  int abort_offset = -1;     // cycle offset of an abort seen by the sequencer, -1 none
+  int force_from = -1;       // force_zero_i held high over these offsets, the role kept
   int force_to = -1;
-  int reset_offset = -1;         // cycle offset of rst_ni falling, -1 none
+  int reset_offset = -1;     // cycle offset of rst_ni falling, -1 none
   int reset_cycles = 0;
 };
 
 struct Pending {
   long tick_cycle;
+  int delay;
   kudu::CtrlResult result;
   bool popped;
 };
@@ -68,30 +78,29 @@ struct Coverage {
   long fb_off = 0, ff_off = 0, drive_off = 0, forced = 0, random_role = 0, resets = 0;
   long gain_over_200 = 0, cal_over_2 = 0;
   long forced_at_load = 0;  // DAC loads of a drive_en role with force_zero_i high
+  long updates_by_delay[kDelayMax + 1] = {};
 };
 
 bool at_rail(int64_t value) { return value == kFs - 1 || value == -kFs; }
 
 class Harness {
  public:
-  explicit Harness(VerilatedContext* ctx) : dut_(new Vkudu_ctrl_path(ctx)), cfg_() {
+  Harness(VerilatedContext* ctx, kudu_unit::Checker& checker)
+      : dut_(new Vkudu_ctrl_path(ctx)), cfg_(), checker_(checker), watchdog_(checker, kWatchdogCycles) {
     dut_->clk_i = 0;
     dut_->rst_ni = 1;
     dut_->eval();
+    std::fill(latency_by_delay_, latency_by_delay_ + kDelayMax + 1, -1);
   }
 
-  void expect(bool ok, const char* what) {
-    ++checks_;
-    if (!ok && ++fails_ <= 15) std::printf("FAIL cycle %ld: %s\n", cycle_, what);
-  }
+  bool expect(bool ok, const char* what) { return checker_.expect(ok, "%s", what); }
 
   // Reset from power-up: random state, then a clean start.
   void power_up() {
-    dut_->rst_ni = 0;
-    dut_->eval();
-    for (int iter = 0; iter < 4; ++iter) clock();
-    dut_->rst_ni = 1;
-    dut_->eval();
+    drive_quiet();
+    kudu_unit::reset_cycles(dut_.get(), 4);
+    for (int iter = 0; iter < 4; ++iter) watchdog_.tick();
+    cycle_ += 4;
     expected_dac_ = {0, 0};
     next_tick_ = cycle_ + kSampleDiv;
   }
@@ -103,12 +112,13 @@ class Harness {
     next_tick_ = tick + kSampleDiv;
     if (stim.start_pulse) {
       active_ = stim.active;
+      delay_ = std::min(stim.delay, kDelayMax);
       force_zero_ = false;  // a new pulse starts: the sequencer releases the DAC
       aborted_ = false;
     }
     kudu::TableEntry used;
     if (stim.pop) used = stim.entry;
-    pending_.push_back({tick, kudu::controller(cfg_, active_, used, stim.iq), stim.pop});
+    pending_.push_back({tick, delay_, kudu::controller(cfg_, active_, used, stim.iq), stim.pop});
     account(pending_.back().result, stim);
     for (int offset = 0; offset < kSampleDiv; ++offset) {
       if (offset == stim.reset_offset) {
@@ -119,9 +129,14 @@ class Harness {
     }
   }
 
-  bool latency_known() const { return latency_ >= 0; }
-  int latency() const { return latency_; }
-  long checks_ = 0, fails_ = 0, updates_ = 0;
+  int latency_for(int delay) const { return latency_by_delay_[delay]; }
+  int worst_latency() const {
+    int worst = -1;
+    for (int delay = 0; delay <= kDelayMax; ++delay) worst = std::max(worst, latency_by_delay_[delay]);
+    return worst;
+  }
+  int delay() const { return delay_; }
+  long updates_ = 0;
   Coverage cov_;
 
  private:
@@ -134,40 +149,38 @@ class Harness {
     if (!active_.fb_en) ++cov_.fb_off;
     if (!active_.ff_en) ++cov_.ff_off;
     if (stim.random_role) ++cov_.random_role;
-    if (std::llabs(stim.entry.gain.re) > 200 * 512 || std::llabs(stim.entry.gain.im) > 200 * 512) ++cov_.gain_over_200;
+    if (std::llabs(stim.entry.gain.re) > 200 * 512 || std::llabs(stim.entry.gain.im) > 200 * 512)
+      ++cov_.gain_over_200;
     if (std::llabs(active_.c.re) > 2 * 32768 || std::llabs(active_.d.im) > 2 * 32768) ++cov_.cal_over_2;
   }
 
   void clock() {
-    dut_->contextp()->timeInc(1);
-    dut_->clk_i = 1;
-    dut_->eval();
-    dut_->contextp()->timeInc(1);
-    dut_->clk_i = 0;
-    dut_->eval();
+    watchdog_.tick();
+    kudu_unit::clock_cycle(dut_.get());
     ++cycle_;
-    if (cycle_ > kWatchdogCycles) {
-      std::printf("RESULT FAIL unit_ctrl: watchdog after %ld cycles\n", cycle_);
-      std::exit(1);
-    }
   }
 
-  void do_reset(int hold) {
-    dut_->rst_ni = 0;
+  void drive_quiet() {
     dut_->tick_i = 0;
+    dut_->capture_i = 0;
     dut_->det_valid_i = 0;
     dut_->tab_pop_i = 0;
     dut_->force_zero_i = 0;
     dut_->role_i = 0;
-    dut_->eval();
-    expect(dut_->dac_i_o == 0 && dut_->dac_q_o == 0, "DAC zero at once in reset");
-    for (int iter = 0; iter < hold; ++iter) {
-      clock();
-      expect(dut_->dac_i_o == 0 && dut_->dac_q_o == 0 && !dut_->dac_update_o && !dut_->pre_update_o,
-             "DAC zero and no update in reset");
-    }
-    dut_->rst_ni = 1;
-    dut_->eval();
+  }
+
+  void do_reset(int hold) {
+    drive_quiet();
+    kudu_unit::reset_cycles(dut_.get(), hold, [&](int edge) {
+      if (edge == 0) {
+        expect(dut_->dac_i_o == 0 && dut_->dac_q_o == 0, "DAC zero at once in reset");
+      } else {
+        watchdog_.tick();
+        ++cycle_;
+        expect(dut_->dac_i_o == 0 && dut_->dac_q_o == 0 && !dut_->dac_update_o && !dut_->pre_update_o,
+               "DAC zero and no update in reset");
+      }
+    });
     pending_.clear();  // the sample in flight is dropped
     expected_dac_ = {0, 0};
     force_zero_ = false;
@@ -181,17 +194,20 @@ class Harness {
   // One clock cycle: drive inputs, check outputs of this cycle, clock.
   void one_cycle(const SampleStim* stim, int offset) {
     std::uniform_int_distribution<uint32_t> any(0, kMask);
-    dut_->tick_i = offset == 0;
-    dut_->tab_pop_i = offset == 0 && stim->pop;
-    // Table and detector buses carry junk except in their strobe cycle.
-    const bool pop_now = offset == 0 && stim->pop;
+    // The timer runs between pulses too: a tick and its capture every sample.
+    const bool tick_now = offset == 0;
+    dut_->tick_i = tick_now;
+    dut_->capture_i = stim && offset == delay_;
+    // The table entry is valid only at the tick; junk at the capture and elsewhere.
+    const bool pop_now = tick_now && stim->pop;
+    dut_->tab_pop_i = pop_now;
     dut_->tab_sp_re_i = pop_now ? bits(stim->entry.sp.re) : any(rng_);
     dut_->tab_sp_im_i = pop_now ? bits(stim->entry.sp.im) : any(rng_);
     dut_->tab_gain_re_i = pop_now ? bits(stim->entry.gain.re) : any(rng_);
     dut_->tab_gain_im_i = pop_now ? bits(stim->entry.gain.im) : any(rng_);
     dut_->tab_ff_re_i = pop_now ? bits(stim->entry.ff.re) : any(rng_);
     dut_->tab_ff_im_i = pop_now ? bits(stim->entry.ff.im) : any(rng_);
-    const bool det_now = offset == kDetDelay;
+    const bool det_now = stim && offset == delay_ + kDetDelay;
     dut_->det_valid_i = det_now;
     dut_->det_i_i = det_now ? bits(stim->iq.re) : any(rng_);
     dut_->det_q_i = det_now ? bits(stim->iq.im) : any(rng_);
@@ -230,8 +246,12 @@ class Harness {
         const Pending sample = pending_.front();
         pending_.pop_front();
         const long latency = cycle_ - sample.tick_cycle;
-        if (latency_ < 0) latency_ = static_cast<int>(latency);
-        expect(latency == latency_, "tick to dac_update_o latency is the same every sample");
+        const int want_latency = kudu::ctrl_latency(sample.delay);
+        if (latency_by_delay_[sample.delay] < 0) latency_by_delay_[sample.delay] = static_cast<int>(latency);
+        ++cov_.updates_by_delay[sample.delay];
+        checker_.expect(latency == want_latency,
+                        "strobe to dac_update_o is %ld cycles at ADC delay %d, expected 18 + delay = %d", latency,
+                        sample.delay, want_latency);
         expect(pre_update_seen_ && pre_cycle_ == cycle_ - 1, "pre_update_o the cycle before dac_update_o");
         const bool drive_en = (load_role_ & kRoleDriveEn) != 0;
         expect((dut_->upd_role_o & kRoleMask) == load_role_, "upd_role_o is role_i of the DAC-load cycle");
@@ -257,15 +277,11 @@ class Harness {
     }
     if (last_force_zero_) expected_dac_ = {0, 0};
     const kudu::Cplx dac{sx(dut_->dac_i_o), sx(dut_->dac_q_o)};
-    if (dac != expected_dac_) {
-      expect(false, "DAC outputs");
-      if (fails_ <= 15)
-        std::printf("     expected DAC %lld%+lldi got %lld%+lldi (update %d, force_zero last cycle %d)\n",
-                    static_cast<long long>(expected_dac_.re), static_cast<long long>(expected_dac_.im),
-                    static_cast<long long>(dac.re), static_cast<long long>(dac.im), update, last_force_zero_);
+    if (!expect(dac == expected_dac_, "DAC outputs") && checker_.last_printed()) {
+      std::printf("     expected DAC %lld%+lldi got %lld%+lldi (update %d, force_zero last cycle %d)\n",
+                  static_cast<long long>(expected_dac_.re), static_cast<long long>(expected_dac_.im),
+                  static_cast<long long>(dac.re), static_cast<long long>(dac.im), update, last_force_zero_);
       if (update) report(last_sample_);
-    } else {
-      ++checks_;
     }
     pre_update_seen_ = dut_->pre_update_o;
     if (pre_update_seen_) {
@@ -280,7 +296,8 @@ class Harness {
   void report(const Pending& sample) {
     if (reports_++ >= 5) return;
     const kudu::CtrlResult& r = sample.result;
-    std::printf("     model: C=%lld%+lldi D=%lld%+lldi u0=%lld%+lldi fb=%d ff=%d -> y=%lld%+lldi e=%lld%+lldi w=%lld%+lldi u=%lld%+lldi sat=%d\n",
+    std::printf("     model: C=%lld%+lldi D=%lld%+lldi u0=%lld%+lldi fb=%d ff=%d -> y=%lld%+lldi e=%lld%+lldi "
+                "w=%lld%+lldi u=%lld%+lldi sat=%d\n",
                 (long long)active_.c.re, (long long)active_.c.im, (long long)active_.d.re, (long long)active_.d.im,
                 (long long)active_.u0.re, (long long)active_.u0.im, active_.fb_en, active_.ff_en, (long long)r.y.re,
                 (long long)r.y.im, (long long)r.e.re, (long long)r.e.im, (long long)r.w.re, (long long)r.w.im,
@@ -291,12 +308,16 @@ class Harness {
 
   std::unique_ptr<Vkudu_ctrl_path> dut_;
   kudu::Config cfg_;
+  kudu_unit::Checker& checker_;
+  kudu_unit::Watchdog watchdog_;
   kudu::Descriptor active_;
   std::deque<Pending> pending_;
   Pending last_sample_{};
   std::mt19937 rng_{0x5eed0088};
   long cycle_ = 0, next_tick_ = 0, pre_cycle_ = -10;
-  int latency_ = -1, reports_ = 0;
+  int reports_ = 0;
+  int delay_ = 0;
+  int latency_by_delay_[kDelayMax + 1];
   uint32_t role_now_ = 0, load_role_ = 0;
   bool force_zero_ = false, aborted_ = false, pre_update_seen_ = false, load_force_zero_ = false;
   bool last_force_zero_ = false;
@@ -396,21 +417,43 @@ int main(int argc, char** argv) {
   ctx->commandArgs(argc, argv);
   // Coverage builds write their data on every way out (tb/coverage/coverage_write.h).
   kudu_cov::arm(ctx.get());
-  Harness harness(ctx.get());
+  kudu_unit::Checker checker("unit_ctrl", 15);
+  Harness harness(ctx.get(), checker);
   Stimulus stim_gen(0x5eed0008);
   harness.power_up();
+  const int corner_delays[] = {0, 7, kDelayMax};
 
   int index_in_pulse = 0;
-  // Directed corners: each as its own one-sample pulse with drive_en, then repeated with drive_en off.
+  // Directed corners: each as its own one-sample pulse with drive_en, then repeated
+  // with drive_en off; the capture delay cycles through 0, 7 and 14.
+  int corner_count = 0;
   for (int pass = 0; pass < 2; ++pass) {
     for (const auto& corner : corner_cases()) {
       SampleStim s;
       s.start_pulse = true;
       s.active = corner.first;
+      s.delay = corner_delays[corner_count++ % 3];
       s.pop = true;
       s.entry = corner.second.first;
       s.iq = corner.second.second;
-      s.role = role_word(true, true, 1, pass == 0, true, false, 0);
+      s.role = role_word(true, true, true, 1, 0, pass == 0, true, false, 0);
+      harness.run_sample(s);
+    }
+  }
+
+  // Every capture delay 0 .. 14 on a short driving pulse: the schedule starts at
+  // the capture, the entry is the one taken at the tick, strobe to DAC is 18 + delay.
+  for (int delay = 0; delay <= kDelayMax; ++delay) {
+    const kudu::Descriptor active = stim_gen.coefficients();
+    for (int sample = 0; sample < 4; ++sample) {
+      SampleStim s;
+      s.start_pulse = sample == 0;
+      s.active = active;
+      s.delay = delay;
+      s.pop = true;
+      s.iq = {stim_gen.data(), stim_gen.data()};
+      s.entry = stim_gen.entry(active, s.iq);
+      s.role = role_word(true, sample == 0, sample == 3, 1, sample == 3 ? 0 : 1, true, true, false, sample);
       harness.run_sample(s);
     }
   }
@@ -419,21 +462,21 @@ int main(int argc, char** argv) {
   // as it is: the DAC stays zero through that update and until the next one.
   // Each corner is a three-sample pulse (drive, forced, drive), so the DAC has a
   // value to lose when force_zero rises and shows the next sample again after.
-  const int force_windows[][2] = {{1, kSampleDiv - 1},
-                                  {kSpecLoadCycle - 2, kSpecLoadCycle + 2},
-                                  {kSpecLoadCycle, kSpecLoadCycle},
-                                  {kSpecLoadCycle - 1, kSpecLoadCycle + 1}};
   int force_cases = 0;
   for (const auto& corner : corner_cases()) {
+    const int delay = corner_delays[force_cases % 3];
+    const int load = delay + kSpecLoadFromCapture;
+    const int force_windows[][2] = {{1, kSampleDiv - 1}, {load - 2, load + 2}, {load, load}, {load - 1, load + 1}};
     const auto& window = force_windows[force_cases % 4];
     for (int sample = 0; sample < 3; ++sample) {
       SampleStim s;
       s.start_pulse = sample == 0;
       s.active = corner.first;
+      s.delay = delay;
       s.pop = true;
       s.entry = corner.second.first;
       s.iq = corner.second.second;
-      s.role = role_word(true, sample == 0, 1, true, true, false, sample);
+      s.role = role_word(true, sample == 0, sample == 2, 1, sample == 2 ? 0 : 1, true, true, false, sample);
       if (sample == 1) {
         s.force_from = window[0];
         s.force_to = window[1];
@@ -444,10 +487,12 @@ int main(int argc, char** argv) {
   }
 
   // Random pulses: table samples then decay samples, idle samples between pulses;
-  // some with role_i random every cycle, some aborted (force_zero), a few with a reset.
+  // a random capture delay per pulse; some with role_i random every cycle, some
+  // aborted (force_zero), a few with a reset.
   const int kPulses = 400;
   for (int pulse = 0; pulse < kPulses; ++pulse) {
     const kudu::Descriptor active = stim_gen.coefficients();
+    const int delay = static_cast<int>(stim_gen.uniform(0, kDelayMax));
     const int n_tab = static_cast<int>(stim_gen.uniform(1, 16));
     const int n_decay = static_cast<int>(stim_gen.uniform(0, 4));
     const bool random_role = stim_gen.chance(15);
@@ -457,6 +502,7 @@ int main(int argc, char** argv) {
       SampleStim s;
       s.start_pulse = index_in_pulse == 0;
       s.active = active;
+      s.delay = delay;
       s.iq = stim_gen.chance(10) ? kudu::Cplx{stim_gen.chance(50) ? -kFs : kFs - 1, stim_gen.data()}
                                  : kudu::Cplx{stim_gen.data(), stim_gen.data()};
       const bool table = index_in_pulse < n_tab;
@@ -464,8 +510,11 @@ int main(int argc, char** argv) {
       s.pop = table && !aborted_before;
       if (s.pop) s.entry = stim_gen.entry(active, s.iq);
       const bool drive = table && !aborted_before && stim_gen.chance(92);
+      const int slope = table ? 1 + (index_in_pulse > n_tab / 2) : 0;
+      const bool last = index_in_pulse == n_tab + n_decay - 1;
+      const int next_slope = index_in_pulse + 1 < n_tab ? 1 + (index_in_pulse + 1 > n_tab / 2) : 0;
       s.role = aborted_before ? 0
-                              : role_word(true, index_in_pulse == 0, table ? 1 + (index_in_pulse > n_tab / 2) : 0, drive,
+                              : role_word(true, index_in_pulse == 0, last, slope, last ? 0 : next_slope, drive,
                                           stim_gen.chance(50), stim_gen.chance(30), index_in_pulse);
       // Random per-cycle roles only where a table entry was popped, so every
       // drive_en the controller may take has its entry.
@@ -478,7 +527,7 @@ int main(int argc, char** argv) {
       harness.run_sample(s);
       if (s.reset_offset >= 0) break;
     }
-    // Idle samples between pulses: no pop, role zero.
+    // Idle samples between pulses: no pop, role zero, the last delay kept.
     const int idle = static_cast<int>(stim_gen.uniform(0, 2));
     for (int iter = 0; iter < idle; ++iter) {
       SampleStim s;
@@ -491,23 +540,24 @@ int main(int argc, char** argv) {
   harness.run_sample(last);
 
   const Coverage& cov = harness.cov_;
-  const int latency = harness.latency();
-  std::printf("MEASURED strobe_to_dac_cycles=%d (target <= %d)\n", latency, kTargetLatency);
+  const int worst = harness.worst_latency();
+  std::printf("MEASURED strobe_to_dac_cycles=%d (worst over delays 0 to 14, target <= %d)\n", worst, kTargetLatency);
+  std::printf("MEASURED strobe_to_dac_cycles_delay0=%d strobe_to_dac_cycles_delay7=%d strobe_to_dac_cycles_delay14=%d\n",
+              harness.latency_for(0), harness.latency_for(7), harness.latency_for(kDelayMax));
   std::printf("MEASURED ctrl_samples=%ld y_sat=%ld e_sat=%ld w_sat=%ld u_sat=%ld sat_counted=%ld sat_masked=%ld "
               "fb_off=%ld ff_off=%ld drive_off=%ld aborts=%ld random_role=%ld resets=%ld gain_over_200=%ld "
               "forced_drive_loads=%ld\n",
               cov.samples, cov.y_sat, cov.e_sat, cov.w_sat, cov.u_sat, cov.sat_counted, cov.sat_masked, cov.fb_off,
               cov.ff_off, cov.drive_off, cov.forced, cov.random_role, cov.resets, cov.gain_over_200,
               cov.forced_at_load);
-  const bool covered = cov.y_sat > 5 && cov.e_sat > 5 && cov.w_sat > 50 && cov.u_sat > 50 && cov.sat_counted > 50 &&
-                       cov.sat_masked > 5 && cov.fb_off > 50 && cov.ff_off > 50 && cov.forced > 10 &&
-                       cov.random_role > 50 && cov.resets >= 5 && harness.updates_ > 3000 &&
-                       cov.forced_at_load >= force_cases;
-  const bool latency_ok = harness.latency_known() && latency <= kTargetLatency;
-  const bool pass = harness.fails_ == 0 && covered && latency_ok;
-  std::printf("RESULT %s unit_ctrl: %ld checks, %ld DAC updates, latency %d cycles, %ld failures%s%s\n",
-              pass ? "PASS" : "FAIL", harness.checks_, harness.updates_, latency, harness.fails_,
-              covered ? "" : ", coverage goals missed", latency_ok ? "" : ", latency above target");
-  kudu_cov::write();
-  return pass ? 0 : 1;
+  checker.expect(cov.y_sat > 5 && cov.e_sat > 5 && cov.w_sat > 50 && cov.u_sat > 50 && cov.sat_counted > 50 &&
+                     cov.sat_masked > 5 && cov.fb_off > 50 && cov.ff_off > 50 && cov.forced > 10 &&
+                     cov.random_role > 50 && cov.resets >= 5 && harness.updates_ > 3000 &&
+                     cov.forced_at_load >= force_cases,
+                 "coverage goals of the saturation points, enables, aborts, random roles, resets");
+  for (int delay = 0; delay <= kDelayMax; ++delay)
+    checker.expect(cov.updates_by_delay[delay] > 0, "ADC delay %d exercised", delay);
+  checker.expect(worst >= 0 && worst <= kTargetLatency, "strobe to DAC at most %d cycles (%d)", kTargetLatency, worst);
+  return checker.finish(std::to_string(harness.updates_) + " DAC updates, strobe to DAC 18 + delay, worst " +
+                        std::to_string(worst) + " cycles");
 }

@@ -34,6 +34,7 @@ module kudu_tb_desc_fetch
     output logic sh_cap_en_o,
     output logic sh_det_emu_o,
     output logic sh_emu_ext_o,
+    output logic sh_pole_exact_o,
     output logic [15:0] sh_fill_len_o,
     output logic [15:0] sh_flat_len_o,
     output logic [15:0] sh_decay_len_o,
@@ -60,6 +61,7 @@ module kudu_tb_desc_fetch
     output logic ac_cap_en_o,
     output logic ac_det_emu_o,
     output logic ac_emu_ext_o,
+    output logic ac_pole_exact_o,
     output logic [15:0] ac_fill_len_o,
     output logic [15:0] ac_flat_len_o,
     output logic [15:0] ac_decay_len_o,
@@ -102,6 +104,7 @@ module kudu_tb_desc_fetch
   assign sh_cap_en_o         = shadow.cap_en;
   assign sh_det_emu_o        = shadow.det_emu;
   assign sh_emu_ext_o        = shadow.emu_ext;
+  assign sh_pole_exact_o     = shadow.pole_exact;
   assign sh_fill_len_o       = shadow.fill_len;
   assign sh_flat_len_o       = shadow.flat_len;
   assign sh_decay_len_o      = shadow.decay_len;
@@ -128,6 +131,7 @@ module kudu_tb_desc_fetch
   assign ac_cap_en_o         = active.cap_en;
   assign ac_det_emu_o        = active.det_emu;
   assign ac_emu_ext_o        = active.emu_ext;
+  assign ac_pole_exact_o     = active.pole_exact;
   assign ac_fill_len_o       = active.fill_len;
   assign ac_flat_len_o       = active.flat_len;
   assign ac_decay_len_o      = active.decay_len;

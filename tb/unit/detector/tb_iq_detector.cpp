@@ -3,14 +3,14 @@
 // history across gaps, latency 1, reset in operation.
 #include <cstdint>
 #include <cstdio>
-#include <cstdlib>
 #include <memory>
 #include <random>
+#include <string>
 
 #include "Vkudu_iq_detector.h"
 #include "kudu_model.h"
+#include "unit_bench.h"
 #include "verilated.h"
-#include "coverage_write.h"
 
 namespace {
 
@@ -21,7 +21,9 @@ constexpr long kWatchdogCycles = 1500000;  // the test needs about 0.7 million
 
 class Harness {
  public:
-  explicit Harness(VerilatedContext* ctx) : dut_(new Vkudu_iq_detector(ctx)), model_(kudu::Config{}) {
+  Harness(VerilatedContext* ctx, kudu_unit::Checker& checker)
+      : dut_(new Vkudu_iq_detector(ctx)), model_(kudu::Config{}), checker_(checker),
+        watchdog_(checker, kWatchdogCycles) {
     dut_->clk_i = 0;
     dut_->rst_ni = 1;
     dut_->valid_i = 0;
@@ -29,47 +31,32 @@ class Harness {
   }
 
   void expect(bool ok, const char* what) {
-    ++checks_;
-    if (!ok && ++fails_ <= 12)
-      std::printf("FAIL cycle %ld: %s (x_n=%lld x_n-1=%lld phase=%d: expected I=%lld Q=%lld, got valid=%u I=%lld Q=%lld)\n",
-                  cycles_, what, static_cast<long long>(pending_x_), static_cast<long long>(pending_prev_),
-                  pending_phase_, static_cast<long long>(want_.re), static_cast<long long>(want_.im),
-                  dut_->valid_o, static_cast<long long>(kudu::sign_extend(dut_->i_o, kDataW)),
-                  static_cast<long long>(kudu::sign_extend(dut_->q_o, kDataW)));
+    checker_.expect(ok, "%s (x_n=%lld x_n-1=%lld phase=%d: expected I=%lld Q=%lld, got valid=%u I=%lld Q=%lld)", what,
+                    static_cast<long long>(pending_x_), static_cast<long long>(pending_prev_), pending_phase_,
+                    static_cast<long long>(want_.re), static_cast<long long>(want_.im), dut_->valid_o,
+                    static_cast<long long>(kudu::sign_extend(dut_->i_o, kDataW)),
+                    static_cast<long long>(kudu::sign_extend(dut_->q_o, kDataW)));
   }
 
   void assert_reset() {
-    dut_->rst_ni = 0;
-    dut_->eval();
+    kudu_unit::assert_reset(dut_.get());
     expect(!dut_->valid_o, "valid_o low at once in reset");
     model_.reset();
     prev_x_ = 0;
-    pending_ = false;
   }
-  void release_reset() {
-    dut_->rst_ni = 1;
-    dut_->eval();
-  }
+  void release_reset() { kudu_unit::release_reset(dut_.get()); }
 
   // One cycle; when valid, x and phase are one IF sample.
   void cycle(bool valid, int64_t x, int phase) {
-    if (++cycles_ > kWatchdogCycles) {
-      std::printf("RESULT FAIL unit_detector: watchdog after %ld cycles\n", cycles_);
-      std::exit(1);
-    }
+    watchdog_.tick();
     dut_->valid_i = valid;
     dut_->x_i = static_cast<uint32_t>(x) & kMask;
     dut_->phase_i = phase & 3;
-    dut_->eval();
-    dut_->contextp()->timeInc(5);
-    dut_->clk_i = 1;
-    dut_->eval();
-    dut_->contextp()->timeInc(5);
-    dut_->clk_i = 0;
-    // Data inputs are don't-care outside valid: scramble them after the edge.
-    dut_->x_i = static_cast<uint32_t>(scramble_()) & kMask;
-    dut_->phase_i = scramble_() & 3;
-    dut_->eval();
+    kudu_unit::clock_cycle(dut_.get(), [&]() {
+      // Data inputs are don't-care outside valid: scramble them after the edge.
+      dut_->x_i = static_cast<uint32_t>(scramble_()) & kMask;
+      dut_->phase_i = scramble_() & 3;
+    });
     const bool in_reset = !dut_->rst_ni;
     if (valid && !in_reset) {
       want_ = model_.step(x, phase);
@@ -79,8 +66,8 @@ class Harness {
       prev_x_ = x;
     }
     const bool want_valid = valid && !in_reset;
-    expect((dut_->valid_o != 0) == want_valid, want_valid ? "valid_o one cycle after valid_i"
-                                                          : "no valid_o without valid_i");
+    expect((dut_->valid_o != 0) == want_valid,
+           want_valid ? "valid_o one cycle after valid_i" : "no valid_o without valid_i");
     if (want_valid && dut_->valid_o) {
       const kudu::Cplx got{kudu::sign_extend(dut_->i_o, kDataW), kudu::sign_extend(dut_->q_o, kDataW)};
       expect(got == want_, "(I, Q) equal to kudu::Detector");
@@ -89,17 +76,17 @@ class Harness {
     }
   }
 
-  long checks_ = 0, fails_ = 0, samples_ = 0;
+  long samples_ = 0;
   long phase_seen_[4] = {0, 0, 0, 0};
 
  private:
   std::unique_ptr<Vkudu_iq_detector> dut_;
   kudu::Detector model_;
   std::mt19937 scramble_{0x5eed0077};
-  long cycles_ = 0;
+  kudu_unit::Checker& checker_;
+  kudu_unit::Watchdog watchdog_;
   int64_t prev_x_ = 0, pending_x_ = 0, pending_prev_ = 0;
   int pending_phase_ = 0;
-  bool pending_ = false;
   kudu::Cplx want_;
 };
 
@@ -110,7 +97,8 @@ int main(int argc, char** argv) {
   ctx->commandArgs(argc, argv);
   // Coverage builds write their data on every way out (tb/coverage/coverage_write.h).
   kudu_cov::arm(ctx.get());
-  Harness harness(ctx.get());
+  kudu_unit::Checker checker("unit_detector");
+  Harness harness(ctx.get(), checker);
   std::mt19937 rng(0x5eed0007);
   const int64_t corners[] = {-kFullScale, -kFullScale + 1, kFullScale - 1, 0, 1, -1, kFullScale / 2};
 
@@ -157,13 +145,11 @@ int main(int argc, char** argv) {
     }
   }
 
-  bool covered = resets > 0;
-  for (long seen : harness.phase_seen_) covered = covered && seen > 1000;
   std::printf("MEASURED detector_samples=%ld phase_counts=%ld/%ld/%ld/%ld\n", harness.samples_,
               harness.phase_seen_[0], harness.phase_seen_[1], harness.phase_seen_[2], harness.phase_seen_[3]);
-  const bool pass = harness.fails_ == 0 && covered;
-  std::printf("RESULT %s unit_detector: %ld checks, %ld samples, %d resets, %ld failures\n",
-              pass ? "PASS" : "FAIL", harness.checks_, harness.samples_, resets, harness.fails_);
-  kudu_cov::write();
-  return pass ? 0 : 1;
+  checker.expect(resets > 0, "a reset in operation");
+  for (int p = 0; p < 4; ++p)
+    checker.expect(harness.phase_seen_[p] > 1000, "more than 1000 samples at IF phase %d (%ld)", p,
+                   harness.phase_seen_[p]);
+  return checker.finish(std::to_string(harness.samples_) + " samples, " + std::to_string(resets) + " resets");
 }

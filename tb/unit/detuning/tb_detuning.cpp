@@ -1,54 +1,66 @@
 // Unit test of kudu_detuning against kudu::Detuning: fill/flattop/decay pulses
 // and samples between pulses, start load, random slopes from the 0.01 Hz/ms step
-// to the full 32-bit range, saturation at both 48-bit limits, reset in operation.
+// to the full 32-bit range, saturation at both 48-bit limits, the look-ahead
+// candidates dw_fill_o / dw_flat_o (dw after one more fill or flattop step from
+// the present accumulator), reset in operation.
 #include <cstdint>
 #include <cstdio>
-#include <cstdlib>
 #include <memory>
 #include <random>
+#include <string>
 
 #include "Vkudu_detuning.h"
 #include "kudu_model.h"
+#include "unit_bench.h"
 #include "verilated.h"
-#include "coverage_write.h"
 
 namespace {
 
 constexpr int kSampleDiv = 128;            // one sample strobe every 128 cycles
-constexpr int kUseDelay = 20;              // cycles after sample_i when the emulator reads dw
+constexpr int kUseDelay = 20;              // cycles after sample_i when the emulator and pole unit read
 constexpr long kWatchdogCycles = 4000000;  // the test needs about 1.9 million
 constexpr int64_t kAccMax = (int64_t{1} << 47) - 1;
 constexpr int kSlopeNone = 0, kSlopeFill = 1, kSlopeFlat = 2;  // slope_sel_e
 
 struct Coverage {
   long samples = 0, firsts = 0, fill = 0, flat = 0, held = 0, sat_high = 0, sat_low = 0, resets = 0;
+  long cand_sat_high = 0, cand_sat_low = 0, cand_checks = 0;
 };
 
 class Harness {
  public:
-  explicit Harness(VerilatedContext* ctx) : dut_(new Vkudu_detuning(ctx)) {
+  Harness(VerilatedContext* ctx, kudu_unit::Checker& checker)
+      : dut_(new Vkudu_detuning(ctx)), checker_(checker), watchdog_(checker, kWatchdogCycles) {
     dut_->clk_i = 0;
     dut_->rst_ni = 1;
     dut_->sample_i = 0;
     dut_->eval();
   }
 
+  // The candidates from the model: dw after one more step of each slope from the present acc.
+  int64_t candidate(int slope) const {
+    kudu::Detuning ahead = model_;
+    ahead.step(slope, desc_);
+    return ahead.dw();
+  }
+
   void expect(bool ok, const char* what) {
-    ++checks_;
-    if (!ok && ++fails_ <= 12)
-      std::printf("FAIL cycle %ld: %s (expected dw=%lld, got %lld; start=%lld fill=%lld flat=%lld)\n", cycle_, what,
-                  static_cast<long long>(model_.dw()), static_cast<long long>(static_cast<int32_t>(dut_->dw_o)),
-                  static_cast<long long>(desc_.detune_start), static_cast<long long>(desc_.fill_slope),
-                  static_cast<long long>(desc_.flat_slope));
+    checker_.expect(ok,
+                    "%s (expected dw=%lld fill=%lld flat=%lld, got %lld %lld %lld; start=%lld fill=%lld flat=%lld)",
+                    what, static_cast<long long>(model_.dw()), static_cast<long long>(candidate(kSlopeFill)),
+                    static_cast<long long>(candidate(kSlopeFlat)),
+                    static_cast<long long>(static_cast<int32_t>(dut_->dw_o)),
+                    static_cast<long long>(static_cast<int32_t>(dut_->dw_fill_o)),
+                    static_cast<long long>(static_cast<int32_t>(dut_->dw_flat_o)),
+                    static_cast<long long>(desc_.detune_start), static_cast<long long>(desc_.fill_slope),
+                    static_cast<long long>(desc_.flat_slope));
   }
 
   void reset(int hold) {
-    dut_->rst_ni = 0;
     dut_->sample_i = 0;
-    dut_->eval();
-    for (int iter = 0; iter < hold; ++iter) clock();
-    dut_->rst_ni = 1;
-    dut_->eval();
+    kudu_unit::reset_cycles(dut_.get(), hold, [&](int edge) {
+      if (edge > 0) watchdog_.tick();
+    });
     model_.reset();
     clock();
     expect(static_cast<int32_t>(dut_->dw_o) == 0, "dw_o zero after reset (acc = 0)");
@@ -67,7 +79,6 @@ class Harness {
   void sample(bool first, int slope, int reset_offset = -1) {
     dut_->first_i = first;
     dut_->slope_i = slope;
-    const int64_t before = model_.dw();
     if (first) {
       model_.first(desc_);
       ++cov_.firsts;
@@ -79,7 +90,12 @@ class Harness {
     }
     if (model_.acc() == kAccMax && slope != kSlopeNone && !first) ++cov_.sat_high;
     if (model_.acc() == -kAccMax - 1 && slope != kSlopeNone && !first) ++cov_.sat_low;
-    (void)before;
+    for (int cand : {kSlopeFill, kSlopeFlat}) {
+      kudu::Detuning ahead = model_;
+      ahead.step(cand, desc_);
+      if (ahead.acc() == kAccMax && model_.acc() != kAccMax) ++cov_.cand_sat_high;
+      if (ahead.acc() == -kAccMax - 1 && model_.acc() != -kAccMax - 1) ++cov_.cand_sat_low;
+    }
     ++cov_.samples;
     for (int offset = 0; offset < kSampleDiv; ++offset) {
       if (offset == reset_offset) {
@@ -88,34 +104,34 @@ class Harness {
       }
       dut_->sample_i = offset == 0;
       dut_->eval();
-      if (offset >= kUseDelay) expect(static_cast<int32_t>(dut_->dw_o) == model_.dw(),
-                                      offset == kUseDelay ? "dw_o equals kudu::Detuning at use time"
-                                                          : "dw_o held until the next sample");
+      if (offset >= kUseDelay) {
+        expect(static_cast<int32_t>(dut_->dw_o) == model_.dw(),
+               offset == kUseDelay ? "dw_o equals kudu::Detuning at use time" : "dw_o held until the next sample");
+        const bool fill_ok = static_cast<int32_t>(dut_->dw_fill_o) == candidate(kSlopeFill);
+        const bool flat_ok = static_cast<int32_t>(dut_->dw_flat_o) == candidate(kSlopeFlat);
+        expect(fill_ok, offset == kUseDelay ? "dw_fill_o is dw after a fill step from the present acc"
+                                            : "dw_fill_o held until the next sample");
+        expect(flat_ok, offset == kUseDelay ? "dw_flat_o is dw after a flattop step from the present acc"
+                                            : "dw_flat_o held until the next sample");
+        ++cov_.cand_checks;
+      }
       clock();
     }
   }
 
-  long checks_ = 0, fails_ = 0;
   Coverage cov_;
 
  private:
   void clock() {
-    dut_->contextp()->timeInc(1);
-    dut_->clk_i = 1;
-    dut_->eval();
-    dut_->contextp()->timeInc(1);
-    dut_->clk_i = 0;
-    dut_->eval();
-    if (++cycle_ > kWatchdogCycles) {
-      std::printf("RESULT FAIL unit_detuning: watchdog after %ld cycles\n", cycle_);
-      std::exit(1);
-    }
+    watchdog_.tick();
+    kudu_unit::clock_cycle(dut_.get());
   }
 
   std::unique_ptr<Vkudu_detuning> dut_;
+  kudu_unit::Checker& checker_;
+  kudu_unit::Watchdog watchdog_;
   kudu::Detuning model_;
   kudu::Descriptor desc_;
-  long cycle_ = 0;
 };
 
 }  // namespace
@@ -125,7 +141,8 @@ int main(int argc, char** argv) {
   ctx->commandArgs(argc, argv);
   // Coverage builds write their data on every way out (tb/coverage/coverage_write.h).
   kudu_cov::arm(ctx.get());
-  Harness harness(ctx.get());
+  kudu_unit::Checker checker("unit_detuning");
+  Harness harness(ctx.get(), checker);
   std::mt19937_64 rng(0x5eed0009);
   auto uniform = [&](int64_t lo, int64_t hi) { return std::uniform_int_distribution<int64_t>(lo, hi)(rng); };
   const int64_t kInt32Max = 0x7fffffff, kInt32Min = -kInt32Max - 1;
@@ -176,12 +193,31 @@ int main(int argc, char** argv) {
   back.fill_slope = kInt32Max;
   back.flat_slope = kInt32Min;
   pulse(back, 3, 6, 1, 1);
+  // Candidates that saturate while the accumulator does not: a large slope one
+  // step from each limit, held in decay so the candidate stays at the limit.
+  kudu::Descriptor edge_high;
+  edge_high.detune_start = kInt32Max - 1000;
+  edge_high.fill_slope = kInt32Max;
+  edge_high.flat_slope = kInt32Max;
+  pulse(edge_high, 0, 0, 3, 2);
+  kudu::Descriptor edge_low;
+  edge_low.detune_start = kInt32Min + 1000;
+  edge_low.fill_slope = kInt32Min;
+  edge_low.flat_slope = kInt32Min;
+  pulse(edge_low, 0, 0, 3, 2);
   // Zero-length phases: a flattop-only pulse and a decay-only pulse (start value held).
   kudu::Descriptor flat_only;
   flat_only.detune_start = -123456789;
   flat_only.flat_slope = 4421;  // 0.01 Hz/ms
   pulse(flat_only, 0, 30, 3, 1);
   pulse(tesla, 0, 0, 5, 1);
+  // New slopes loaded between pulses, with no first sample yet: the candidates
+  // follow the new slopes from the held accumulator.
+  kudu::Descriptor reload = tesla;
+  reload.fill_slope = 777777;
+  reload.flat_slope = -999999;
+  harness.load(reload);
+  for (int iter = 0; iter < 3; ++iter) harness.sample(false, kSlopeNone);
 
   // Random pulses: slope sizes from the finest step to the full range; start values anywhere.
   for (int iter = 0; iter < 300; ++iter) {
@@ -199,12 +235,13 @@ int main(int argc, char** argv) {
   }
 
   const Coverage& cov = harness.cov_;
-  std::printf("MEASURED detuning_samples=%ld firsts=%ld fill=%ld flat=%ld held=%ld sat_high=%ld sat_low=%ld resets=%ld\n",
-              cov.samples, cov.firsts, cov.fill, cov.flat, cov.held, cov.sat_high, cov.sat_low, cov.resets);
-  const bool covered = cov.firsts > 250 && cov.sat_high > 3 && cov.sat_low > 3 && cov.resets >= 4 && cov.held > 300;
-  const bool pass = harness.fails_ == 0 && covered;
-  std::printf("RESULT %s unit_detuning: %ld checks, %ld samples, %ld failures%s\n", pass ? "PASS" : "FAIL",
-              harness.checks_, cov.samples, harness.fails_, covered ? "" : ", coverage goals missed");
-  kudu_cov::write();
-  return pass ? 0 : 1;
+  std::printf("MEASURED detuning_samples=%ld firsts=%ld fill=%ld flat=%ld held=%ld sat_high=%ld sat_low=%ld "
+              "candidate_sat_high=%ld candidate_sat_low=%ld resets=%ld\n",
+              cov.samples, cov.firsts, cov.fill, cov.flat, cov.held, cov.sat_high, cov.sat_low, cov.cand_sat_high,
+              cov.cand_sat_low, cov.resets);
+  checker.expect(cov.firsts > 250 && cov.sat_high > 3 && cov.sat_low > 3 && cov.resets >= 4 && cov.held > 300,
+                 "coverage goals: first samples, saturation at both limits, resets, held samples");
+  checker.expect(cov.cand_sat_high > 0 && cov.cand_sat_low > 0 && cov.cand_checks > 100000,
+                 "coverage goals of the candidates: saturation at both limits, checks");
+  return checker.finish(std::to_string(cov.samples) + " samples");
 }

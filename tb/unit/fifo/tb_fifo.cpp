@@ -3,14 +3,15 @@
 // reset in the middle of traffic; last, push while full and pop while empty ignored.
 #include <cstdint>
 #include <cstdio>
-#include <cstdlib>
 #include <deque>
+#include <functional>
 #include <memory>
 #include <random>
+#include <string>
 
 #include "Vkudu_tb_fifo.h"
+#include "unit_bench.h"
 #include "verilated.h"
-#include "coverage_write.h"
 
 namespace {
 
@@ -44,7 +45,8 @@ u128 width_mask(int width) { return width >= 128 ? ~u128{0} : ((u128{1} << width
 
 class Harness {
  public:
-  explicit Harness(VerilatedContext* ctx) : dut_(new Vkudu_tb_fifo(ctx)) {
+  Harness(VerilatedContext* ctx, kudu_unit::Checker& checker)
+      : dut_(new Vkudu_tb_fifo(ctx)), checker_(checker), watchdog_(checker, kWatchdogCycles) {
     Vkudu_tb_fifo* d = dut_.get();
     ports_[0] = Port{"fifo36", 36, &d->narrow_flush_i, &d->narrow_push_i, &d->narrow_pop_i,
                      &d->narrow_full_o, &d->narrow_empty_o, &d->narrow_count_o,
@@ -68,10 +70,8 @@ class Harness {
   }
 
   void expect(bool ok, const Port& port, const char* what) {
-    ++checks_;
-    if (!ok && ++fails_ <= 12)
-      std::printf("FAIL cycle %ld %s: %s (queue %zu, count_o %u, full %u, empty %u)\n", cycles_,
-                  port.name, what, port.queue.size(), *port.count, *port.full, *port.empty);
+    checker_.expect(ok, "%s: %s (queue %zu, count_o %u, full %u, empty %u)", port.name, what, port.queue.size(),
+                    *port.count, *port.full, *port.empty);
   }
 
   void check_state(Port& port) {
@@ -85,23 +85,16 @@ class Harness {
   }
 
   void assert_reset() {
-    dut_->rst_ni = 0;
-    dut_->eval();
+    kudu_unit::assert_reset(dut_.get());
     for (Port& port : ports_) {
       port.queue.clear();
       check_state(port);  // asynchronous: empty before any edge
     }
   }
-  void release_reset() {
-    dut_->rst_ni = 1;
-    dut_->eval();
-  }
+  void release_reset() { kudu_unit::release_reset(dut_.get()); }
 
   void cycle(const Ops ops[2]) {
-    if (++cycles_ > kWatchdogCycles) {
-      std::printf("RESULT FAIL unit_fifo: watchdog after %ld cycles\n", cycles_);
-      std::exit(1);
-    }
+    watchdog_.tick();
     for (int idx = 0; idx < 2; ++idx) {
       Port& port = ports_[idx];
       *port.flush = ops[idx].flush;
@@ -109,11 +102,7 @@ class Harness {
       *port.pop = ops[idx].pop;
       port.set_data(ops[idx].data & width_mask(port.width));
     }
-    dut_->eval();
-    dut_->clk_i = 1;
-    dut_->eval();
-    dut_->clk_i = 0;
-    dut_->eval();
+    kudu_unit::clock_cycle(dut_.get());
     for (int idx = 0; idx < 2; ++idx) {
       Port& port = ports_[idx];
       if (!dut_->rst_ni) {
@@ -160,11 +149,11 @@ class Harness {
   }
 
   Port ports_[2];
-  long checks_ = 0, fails_ = 0;
 
  private:
   std::unique_ptr<Vkudu_tb_fifo> dut_;
-  long cycles_ = 0;
+  kudu_unit::Checker& checker_;
+  kudu_unit::Watchdog watchdog_;
 };
 
 }  // namespace
@@ -174,7 +163,8 @@ int main(int argc, char** argv) {
   ctx->commandArgs(argc, argv);
   // Coverage builds write their data on every way out (tb/coverage/coverage_write.h).
   kudu_cov::arm(ctx.get());
-  Harness harness(ctx.get());
+  kudu_unit::Checker checker("unit_fifo");
+  Harness harness(ctx.get(), checker);
   std::mt19937_64 rng(0x5eed0004);
   Ops ops[2];
 
@@ -229,9 +219,8 @@ int main(int argc, char** argv) {
     }
   }
 
-  const long traffic_fails = harness.fails_;
-  std::printf("traffic: %ld checks, %ld failures; now push while full and pop while empty\n",
-              harness.checks_, traffic_fails);
+  std::printf("traffic: %ld checks, %ld failures; now push while full and pop while empty\n", checker.checks(),
+              checker.fails());
 
   // Edge cases of the FIFO's documented contract ("push while full and pop while
   // empty are ignored"): a push on 16 entries and a pop on none change nothing.
@@ -254,18 +243,14 @@ int main(int argc, char** argv) {
   }
   Verilated::assertOn(true);
 
-  bool covered = resets > 0;
+  checker.expect(resets > 0, "a reset in operation");
   for (const Port& port : harness.ports_) {
     std::printf("MEASURED %s pushes=%ld pops=%ld flushes=%ld ignored=%ld full_cycles=%ld empty_cycles=%ld\n",
-                port.name, port.pushes, port.pops, port.flushes, port.ignored, port.full_seen,
-                port.empty_seen);
-    covered = covered && port.pushes > 10000 && port.flushes > 10 && port.ignored == 4 &&
-              port.full_seen > 100 && port.empty_seen > 100;
+                port.name, port.pushes, port.pops, port.flushes, port.ignored, port.full_seen, port.empty_seen);
+    checker.expect(port.pushes > 10000 && port.flushes > 10 && port.ignored == 4 && port.full_seen > 100 &&
+                       port.empty_seen > 100,
+                   "%s coverage goals: pushes > 10000, flushes > 10, 4 ignored, > 100 full and empty cycles",
+                   port.name);
   }
-  const bool pass = harness.fails_ == 0 && covered;
-  std::printf("RESULT %s unit_fifo: %ld checks, %d resets in operation, %ld failures%s\n",
-              pass ? "PASS" : "FAIL", harness.checks_, resets, harness.fails_,
-              covered ? "" : ", coverage goals missed");
-  kudu_cov::write();
-  return pass ? 0 : 1;
+  return checker.finish(std::to_string(resets) + " resets in operation");
 }

@@ -2,16 +2,16 @@
 // latency 2 with a new operand pair each cycle, corners, random and exhaustive.
 #include <cstdint>
 #include <cstdio>
-#include <cstdlib>
 #include <deque>
 #include <functional>
 #include <memory>
 #include <random>
+#include <string>
 #include <vector>
 
 #include "Vkudu_tb_mul.h"
+#include "unit_bench.h"
 #include "verilated.h"
-#include "coverage_write.h"
 
 namespace {
 
@@ -38,7 +38,8 @@ struct Operands {
 
 class Harness {
  public:
-  Harness(VerilatedContext* ctx, std::vector<Instance> sets) : dut_(new Vkudu_tb_mul(ctx)), sets_(std::move(sets)) {
+  Harness(VerilatedContext* ctx, kudu_unit::Checker& checker, std::vector<Instance> sets)
+      : dut_(new Vkudu_tb_mul(ctx)), sets_(std::move(sets)), checker_(checker), watchdog_(checker, kWatchdogCycles) {
     dut_->clk_i = 0;
     dut_->eval();
   }
@@ -46,24 +47,15 @@ class Harness {
   // Apply an operand pair before the rising edge, clock, then check the pair
   // applied kLatency edges earlier.
   void cycle(Operands ops) {
-    if (++cycles_ > kWatchdogCycles) {
-      std::printf("RESULT FAIL unit_mul: watchdog after %ld cycles\n", cycles_);
-      std::exit(1);
-    }
+    watchdog_.tick();
     dut_->a_i = ops.a & 0x7ffff;
     dut_->b_i = ops.b & 0x7ffff;
-    dut_->eval();
-    dut_->clk_i = 1;
-    dut_->eval();
+    kudu_unit::clock_cycle(dut_.get());
     history_.push_back(ops);
     if (history_.size() > kLatency) history_.pop_front();
-    dut_->clk_i = 0;
-    dut_->eval();
     // Before kLatency edges the pipeline holds random initial state: nothing to check.
     if (history_.size() == kLatency) check(history_.front());
   }
-
-  long checks_ = 0, fails_ = 0;
 
  private:
   void check(Operands ops) {
@@ -72,19 +64,16 @@ class Harness {
       const int64_t b = sign_extend(ops.b, set.b_w);
       const __int128 want = static_cast<__int128>(a) * b;
       const int64_t got = sign_extend(set.product(*dut_), set.a_w + set.b_w);
-      ++checks_;
-      if (got != want && ++fails_ <= 10) {
-        std::printf("FAIL %s a=%lld b=%lld: expected %lld, got %lld\n", set.name,
-                    static_cast<long long>(a), static_cast<long long>(b),
-                    static_cast<long long>(want), static_cast<long long>(got));
-      }
+      checker_.expect(got == want, "%s a=%lld b=%lld: expected %lld, got %lld", set.name, static_cast<long long>(a),
+                      static_cast<long long>(b), static_cast<long long>(want), static_cast<long long>(got));
     }
   }
 
   std::unique_ptr<Vkudu_tb_mul> dut_;
   std::vector<Instance> sets_;
   std::deque<Operands> history_;
-  long cycles_ = 0;
+  kudu_unit::Checker& checker_;
+  kudu_unit::Watchdog watchdog_;
 };
 
 }  // namespace
@@ -94,16 +83,18 @@ int main(int argc, char** argv) {
   ctx->commandArgs(argc, argv);
   // Coverage builds write their data on every way out (tb/coverage/coverage_write.h).
   kudu_cov::arm(ctx.get());
+  kudu_unit::Checker checker("unit_mul", 10);
   using D = Vkudu_tb_mul;
-  Harness harness(ctx.get(), {
-                                 {"18x18", 18, 18, [](D& d) { return d.p18x18_o; }},
-                                 {"18x19", 18, 19, [](D& d) { return d.p18x19_o; }},
-                                 {"19x18", 19, 18, [](D& d) { return d.p19x18_o; }},
-                                 {"17x17", 17, 17, [](D& d) { return d.p17x17_o; }},
-                                 {"19x17", 19, 17, [](D& d) { return d.p19x17_o; }},
-                                 {"17x19", 17, 19, [](D& d) { return d.p17x19_o; }},
-                                 {"4x5", 4, 5, [](D& d) { return d.p4x5_o; }},
-                             });
+  Harness harness(ctx.get(), checker,
+                  {
+                      {"18x18", 18, 18, [](D& d) { return d.p18x18_o; }},
+                      {"18x19", 18, 19, [](D& d) { return d.p18x19_o; }},
+                      {"19x18", 19, 18, [](D& d) { return d.p19x18_o; }},
+                      {"17x17", 17, 17, [](D& d) { return d.p17x17_o; }},
+                      {"19x17", 19, 17, [](D& d) { return d.p19x17_o; }},
+                      {"17x19", 17, 19, [](D& d) { return d.p17x19_o; }},
+                      {"4x5", 4, 5, [](D& d) { return d.p4x5_o; }},
+                  });
 
   // Every pair of the 4x5 instance, back to back.
   for (uint32_t a = 0; a < 16; ++a)
@@ -114,8 +105,8 @@ int main(int argc, char** argv) {
   for (int width : {4, 5, 17, 18, 19}) {
     const int64_t min_val = -(int64_t{1} << (width - 1));
     const int64_t max_val = (int64_t{1} << (width - 1)) - 1;
-    for (int64_t value : {int64_t{0}, int64_t{1}, int64_t{-1}, min_val, min_val + 1, max_val,
-                          max_val - 1, int64_t{1} << (width / 2), -(int64_t{1} << (width / 2))})
+    for (int64_t value : {int64_t{0}, int64_t{1}, int64_t{-1}, min_val, min_val + 1, max_val, max_val - 1,
+                          int64_t{1} << (width / 2), -(int64_t{1} << (width / 2))})
       corners.push_back(static_cast<uint32_t>(value));
   }
   for (uint32_t a : corners)
@@ -130,10 +121,7 @@ int main(int argc, char** argv) {
   // Operands held: the product must hold too.
   for (int iter = 0; iter < 8; ++iter) harness.cycle({0x20000u, 0x20000u});
 
-  std::printf("MEASURED mul_checks=%ld\n", harness.checks_);
-  const bool pass = harness.fails_ == 0 && harness.checks_ > 1000000;
-  std::printf("RESULT %s unit_mul: %ld product checks at latency %d, %ld failures\n",
-              pass ? "PASS" : "FAIL", harness.checks_, kLatency, harness.fails_);
-  kudu_cov::write();
-  return pass ? 0 : 1;
+  std::printf("MEASURED mul_checks=%ld\n", checker.checks());
+  checker.expect(checker.checks() > 1000000, "more than a million product checks (%ld)", checker.checks());
+  return checker.finish("product checks at latency " + std::to_string(kLatency));
 }

@@ -1,12 +1,12 @@
 // Unit test of kudu_prefetch from the specification (sections 5.2, 9, 10): a C++
 // read-port responder plays the AXI master over a memory holding the SP, GAIN and
-// FF tables; checks bursts, credit, address walk, entries, priming, errors, abort,
-// restart and reset, and measures the longest read stall ridden out.
+// FF tables; checks bursts, credit, the staging register, address walk and page
+// ends, entries, priming, underrun (the last entry included), errors, abort,
+// restart and reset, and measures the longest read stall ridden out at the worst
+// phase against the tick.
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
-#include <cstring>
-#include <cstdlib>
 #include <deque>
 #include <memory>
 #include <random>
@@ -16,8 +16,8 @@
 
 #include "Vkudu_prefetch.h"
 #include "kudu_model.h"
+#include "unit_bench.h"
 #include "verilated.h"
-#include "coverage_write.h"
 
 #ifndef TB_BURST_LEN
 #define TB_BURST_LEN 8
@@ -28,6 +28,7 @@ namespace {
 constexpr int kDataW = 18;
 constexpr int kBurstLen = TB_BURST_LEN;     // must match the build's -GBURST_LEN
 constexpr int kFifoDepth = 16;              // prefetch FIFO entries per stream
+constexpr int kPrimedEntries = kFifoDepth + 1;  // the staging register and a full FIFO
 constexpr uint32_t kPageBytes = 4096;       // AXI bursts never cross 4 KB
 constexpr uint32_t kWordBytes = 8;
 constexpr int kStreams = 3;                 // read tags: 0 SP, 1 GAIN, 2 FF
@@ -36,7 +37,8 @@ constexpr int kStrobeWindow = 2;            // cycles a registered strobe may tr
 constexpr int kFlagSlack = 2;               // cycles a level output may trail the state it reports
 constexpr int kSampleDiv = 500;             // one sample per microsecond at 500 MHz
 constexpr int kSequencerPopPeriod = 128;    // smallest legal SAMPLE_DIV: the fastest ticked pops
-constexpr long kWatchdogCycles = 60000000;  // whole run; the test needs about a third of it
+constexpr long kStallTarget = 16 * kSampleDiv;  // 16 us at SAMPLE_DIV 500
+constexpr long kWatchdogCycles = 90000000;  // whole run; the test needs about a third of it
 
 const char* const kStreamName[kStreams] = {"SP", "GAIN", "FF"};
 
@@ -81,10 +83,12 @@ struct Burst {
   int tag;
   long first_beat_cycle;
   int sent;
+  long first_entry;
 };
 
 struct CaseOutcome {
   bool underrun = false;  // a ticked pop found no valid entry
+  long underrun_pop = -1;  // the entry index the underrun tick wanted
   bool completed = false;
 };
 
@@ -92,7 +96,8 @@ uint32_t lane_bits(int64_t value) { return static_cast<uint32_t>(value) & ((1u <
 
 class Harness {
  public:
-  explicit Harness(VerilatedContext* ctx) : ctx_(ctx), dut_(new Vkudu_prefetch(ctx)), rng_(0x5eed0f0e) {
+  Harness(VerilatedContext* ctx, kudu_unit::Checker& checker)
+      : dut_(new Vkudu_prefetch(ctx)), checker_(checker), watchdog_(checker, kWatchdogCycles), rng_(0x5eed0f0e) {
     dut_->clk_i = 0;
     dut_->rst_ni = 0;
     drive_idle_inputs();
@@ -100,24 +105,15 @@ class Harness {
   }
   ~Harness() { dut_->final(); }
 
-  void expect(bool ok, const char* what) {
-    ++checks_;
-    if (!ok) {
-      ++fails_;
-      if (fails_ <= 25) std::printf("FAIL cycle %ld case '%s': %s\n", cycle_, case_name_.c_str(), what);
-    }
-  }
+  bool expect(bool ok, const char* what) { return checker_.expect(ok, "%s", what); }
 
   // Power-up from random state: reset held a few cycles, outputs checked quiet.
   void power_up() {
-    dut_->rst_ni = 0;
-    dut_->eval();
-    for (int iter = 0; iter < 5; ++iter) {
-      clock_edge();
-      check_quiet_in_reset();
-    }
-    dut_->rst_ni = 1;
-    dut_->eval();
+    drive_idle_inputs();
+    kudu_unit::reset_cycles(dut_.get(), 5, [&](int edge) {
+      if (edge > 0) count_cycle();
+      if (edge > 0) check_quiet_in_reset();
+    });
     clear_pulse_state();
     after_reset_ = true;
   }
@@ -125,7 +121,7 @@ class Harness {
   CaseOutcome run_case(const CaseSpec& spec) {
     CaseOutcome outcome;
     spec_ = spec;
-    case_name_ = spec.name;
+    checker_.set_context("case '" + spec.name + "'");
     clear_pulse_state();
     build_tables();
     ++cases_;
@@ -144,8 +140,8 @@ class Harness {
 
     bool restarted = false;
     while (true) {
-      if (cycle_ > case_limit || cycle_ > kWatchdogCycles) {
-        expect(false, "watchdog: the case did not finish in time");
+      if (cycle_ > case_limit) {
+        expect(false, "case watchdog: the case did not finish in time");
         std::printf("       popped %ld of %d, received SP %ld GAIN %ld FF %ld, in flight %zu\n", popped_,
                     spec.n_entries, received_[0], received_[1], received_[2], inflight_.size());
         do_reset(4);
@@ -161,6 +157,7 @@ class Harness {
       if (abort_) break;
       if (underrun_) {
         outcome.underrun = true;
+        outcome.underrun_pop = underrun_pop_;
         break;
       }
       if (spec.stop_after_pops >= 0 && popped_ >= spec.stop_after_pops) break;
@@ -201,10 +198,9 @@ class Harness {
     for (int iter = 0; iter < 300; ++iter) one_cycle();
     for (int stream = 0; stream < kStreams; ++stream) {
       const bool enabled = stream_enabled(stream);
-      char what[160];
-      std::snprintf(what, sizeof what, "%s stream read every entry exactly once (%ld of %d)", kStreamName[stream],
-                    next_entry_[stream], enabled ? spec_.n_entries : 0);
-      expect(next_entry_[stream] == (enabled ? spec_.n_entries : 0), what);
+      checker_.expect(next_entry_[stream] == (enabled ? spec_.n_entries : 0),
+                      "%s stream read every entry exactly once (%ld of %d)", kStreamName[stream], next_entry_[stream],
+                      enabled ? spec_.n_entries : 0);
     }
     expect(inflight_.empty(), "no burst left in flight at the end");
     outcome.completed = true;
@@ -217,18 +213,22 @@ class Harness {
   long uniform(long lo, long hi) { return std::uniform_int_distribution<long>(lo, hi)(rng_); }
   double chance() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_); }
 
-  long checks_ = 0;
-  long fails_ = 0;
   long cycle_ = 0;
   long cases_ = 0;
   // What the cases exercised, to show the test checked something real.
-  long bursts_ = 0, full_bursts_ = 0, page_cut_bursts_ = 0, single_bursts_ = 0;
+  long bursts_ = 0, full_bursts_ = 0, page_cut_bursts_ = 0, single_bursts_ = 0, page_end_exact_ = 0;
   long pops_checked_ = 0, error_beats_ = 0, error_strobes_ = 0, resets_ = 0, aborts_ = 0;
-  long max_credit_seen_ = 0, late_ticks_ = 0, zero_stream_pops_ = 0, restarts_ = 0;
+  long max_credit_seen_ = 0, max_outstanding_seen_ = 0, late_ticks_ = 0, zero_stream_pops_ = 0, restarts_ = 0;
+  long staged_at_pop_ = 0;  // pops whose next entry moved into the staging register at once
 
  private:
   bool stream_enabled(int stream) const { return stream == 2 ? spec_.ff_en : spec_.fb_en; }
   bool any_enabled() const { return spec_.fb_en || spec_.ff_en; }
+
+  void count_cycle() {
+    watchdog_.tick();
+    ++cycle_;
+  }
 
   void clear_pulse_state() {
     inflight_.clear();
@@ -241,11 +241,12 @@ class Harness {
     }
     popped_ = 0;
     tainted_.clear();
-    head_complete_since_ = -1;
+    complete_cycle_.clear();
     primed_since_ = -1;
     first_pop_done_ = false;
     error_seen_ = false;
     underrun_ = false;
+    underrun_pop_ = -1;
     next_tick_ = -1;
     stall_begin_ = -1;
     stall_end_ = -1;
@@ -253,6 +254,7 @@ class Harness {
     prev_req_accepted_ = false;
     rise_min_free_ = kFifoDepth;
     next_beat_ok_cycle_ = 0;
+    last_tick_cycle_ = -1;
   }
 
   void build_tables() {
@@ -298,28 +300,13 @@ class Harness {
     expect(!dut_->rd_err_o, "rd_err_o low in reset");
   }
 
-  void clock_edge() {
-    ctx_->timeInc(1);
-    dut_->clk_i = 1;
-    dut_->eval();
-    ++cycle_;
-    ctx_->timeInc(1);
-    dut_->clk_i = 0;
-    dut_->eval();
-  }
-
   // Reset in operation: rst_ni falls between edges, the AXI side resets with it.
   void do_reset(int hold_cycles) {
-    dut_->rst_ni = 0;
     drive_idle_inputs();
-    dut_->eval();
-    check_quiet_in_reset();
-    for (int iter = 0; iter < hold_cycles; ++iter) {
-      clock_edge();
+    kudu_unit::reset_cycles(dut_.get(), hold_cycles, [&](int edge) {
+      if (edge > 0) count_cycle();
       check_quiet_in_reset();
-    }
-    dut_->rst_ni = 1;
-    dut_->eval();
+    });
     clear_pulse_state();
     after_reset_ = true;
     abort_ = false;
@@ -331,7 +318,8 @@ class Harness {
       expect(!dut_->rd_req_valid_o, "no read request after reset before start_i");
       expect(!dut_->entry_valid_o, "no entry after reset before start_i");
       expect(!dut_->rd_err_o, "no rd_err_o after reset");
-      clock_edge();
+      count_cycle();
+      kudu_unit::clock_cycle(dut_.get());
     }
     dut_->rd_req_ready_i = 0;
   }
@@ -342,16 +330,28 @@ class Harness {
     ++aborts_;
   }
 
+  // The staging register's content, by the two readings of "the entry lands": a
+  // stream's next beat (per stream, the most slots a design can free) and the
+  // whole next entry (every enabled stream, the fewest).
+  bool staged_stream(int stream) const { return received_[stream] > popped_; }
+  bool staged_entry() const { return popped_ < complete_entries(); }
+  // The whole next entry, landed at least kFlagSlack cycles ago: surely moved in.
+  bool staged_entry_settled() const {
+    return staged_entry() && popped_ < static_cast<long>(complete_cycle_.size()) &&
+           cycle_ - complete_cycle_[popped_] >= kFlagSlack;
+  }
+
   bool credit_exhausted() const {
     for (int stream = 0; stream < kStreams; ++stream) {
       if (!stream_enabled(stream)) continue;
       const long left = spec_.n_entries - next_entry_[stream];
-      if (left > 0 && issued_[stream] - popped_ < kFifoDepth) return false;
+      const long in_fifo = issued_[stream] - popped_ - (staged_stream(stream) ? 1 : 0);
+      if (left > 0 && in_fifo < kFifoDepth) return false;
     }
     return any_enabled();
   }
 
-  // Entries whose every enabled stream has its beat: the FIFO's valid depth.
+  // Entries whose every enabled stream has its beat.
   long complete_entries() const {
     if (!any_enabled()) return spec_.n_entries;
     long count = spec_.n_entries;
@@ -427,11 +427,16 @@ class Harness {
     if (cycle_ < next_tick_) return false;
     if (!dut_->entry_valid_o) {
       if (cycle_ == next_tick_) {
-        if (spec_.stall_cycles > 0 || spec_.stall_after_pops >= 0) underrun_ = true;
+        // A fill or flattop tick that finds the staging register empty: underrun.
+        if (spec_.stall_cycles > 0 || spec_.stall_after_pops >= 0) {
+          underrun_ = true;
+          underrun_pop_ = popped_;
+        }
         ++late_ticks_;
       }
       return false;
     }
+    last_tick_cycle_ = cycle_;
     next_tick_ += spec_.pop_period;
     if (next_tick_ <= cycle_) next_tick_ = cycle_ + 1;
     return true;
@@ -451,31 +456,31 @@ class Harness {
       error_seen_ = true;
     }
 
-    // entry_valid_o only when every enabled stream holds the head entry.
+    // entry_valid_o: the staging register holds the next entry, whole. It refills
+    // from the FIFO head at once at a pop, or as soon as that entry lands.
     const bool head_complete = popped_ < complete_entries();
-    if (head_complete && head_complete_since_ < 0) head_complete_since_ = cycle_;
-    if (!head_complete) head_complete_since_ = -1;
     if (!grace && !after_reset_) {
-      char what[200];
-      std::snprintf(what, sizeof what, "entry_valid_o only with the head entry of every enabled stream (popped %ld, "
-                    "received %ld/%ld/%ld, n %d)", popped_, received_[0], received_[1], received_[2],
-                    spec_.n_entries);
-      if (dut_->entry_valid_o) expect(head_complete, what);
-      if (head_complete && cycle_ - head_complete_since_ >= kFlagSlack)
-        expect(dut_->entry_valid_o, "entry_valid_o within 2 cycles of the head entry's last beat");
+      if (dut_->entry_valid_o)
+        checker_.expect(head_complete,
+                        "entry_valid_o only with the next entry of every enabled stream landed (popped %ld, "
+                        "received %ld/%ld/%ld, n %d)",
+                        popped_, received_[0], received_[1], received_[2], spec_.n_entries);
+      if (staged_entry_settled())
+        expect(dut_->entry_valid_o, "entry_valid_o within 2 cycles of the next entry's last beat, at once after a pop");
     }
     if (after_reset_) expect(!dut_->entry_valid_o, "no entry before the first start_i after reset");
 
-    // primed_o: 16 entries, or all n_entries if fewer, checked before the first pop.
+    // primed_o: 17 entries (the staging register and 16 in the FIFO), or all
+    // n_entries if fewer, checked before the first pop.
     if (!first_pop_done_ && !after_reset_) {
-      const bool model_primed = complete_entries() >= std::min<long>(kFifoDepth, spec_.n_entries);
+      const bool model_primed = complete_entries() >= std::min<long>(kPrimedEntries, spec_.n_entries);
       if (model_primed && primed_since_ < 0) primed_since_ = cycle_;
-      if (!grace && dut_->primed_o) {
-        char what[200];
-        std::snprintf(what, sizeof what, "primed_o only with 16 entries or all n_entries valid (%ld cycles after "
-                      "start_i, %ld complete, n %d, recv %ld/%ld/%ld issued %ld/%ld/%ld popped %ld)", cycle_ - start_cycle_, complete_entries(), spec_.n_entries, received_[0], received_[1], received_[2], issued_[0], issued_[1], issued_[2], popped_);
-        expect(model_primed, what);
-      }
+      if (!grace && dut_->primed_o)
+        checker_.expect(model_primed,
+                        "primed_o only with 17 entries or all n_entries landed (%ld cycles after start_i, %ld "
+                        "complete, n %d, received %ld/%ld/%ld issued %ld/%ld/%ld)",
+                        cycle_ - start_cycle_, complete_entries(), spec_.n_entries, received_[0], received_[1],
+                        received_[2], issued_[0], issued_[1], issued_[2]);
       if (model_primed && cycle_ - primed_since_ >= kFlagSlack)
         expect(dut_->primed_o, "primed_o within 2 cycles of the priming entry");
     }
@@ -518,64 +523,65 @@ class Harness {
                                        {dut_->gain_re_o, dut_->gain_im_o},
                                        {dut_->ff_re_o, dut_->ff_im_o}};
     for (int stream = 0; stream < kStreams; ++stream) {
-      const bool match = got[stream][0] == lane_bits(expected[stream].re) &&
-                         got[stream][1] == lane_bits(expected[stream].im);
-      if (!match && fails_ < 25) {
+      const bool match =
+          got[stream][0] == lane_bits(expected[stream].re) && got[stream][1] == lane_bits(expected[stream].im);
+      if (!expect(match, stream_enabled(stream) ? "popped entry equals the table word (low DATA_W bits, sign-extended)"
+                                                : "a disabled stream reads as zero") &&
+          checker_.last_printed()) {
         std::printf("       entry %ld %s: got (%lld, %lld) expected (%lld, %lld)\n", entry, kStreamName[stream],
                     static_cast<long long>(kudu::sign_extend(got[stream][0], kDataW)),
                     static_cast<long long>(kudu::sign_extend(got[stream][1], kDataW)),
                     static_cast<long long>(expected[stream].re), static_cast<long long>(expected[stream].im));
       }
-      expect(match, stream_enabled(stream) ? "popped entry equals the table word (low DATA_W bits, sign-extended)"
-                                            : "a disabled stream reads as zero");
     }
   }
 
   void accept_request(uint32_t addr, int len, int tag) {
     ++bursts_;
-    char what[220];
-    if (abort_) {
-      std::snprintf(what, sizeof what, "no burst accepted after abort_i (abort from cycle %ld)", abort_cycle_);
-      expect(cycle_ <= abort_cycle_, what);
-    }
+    if (abort_)
+      checker_.expect(cycle_ <= abort_cycle_, "no burst accepted after abort_i (abort from cycle %ld)", abort_cycle_);
     expect(tag < kStreams, "request tag is 0 (SP), 1 (GAIN) or 2 (FF)");
     if (tag >= kStreams) return;
-    std::snprintf(what, sizeof what, "no request from the disabled %s stream", kStreamName[tag]);
-    expect(stream_enabled(tag), what);
+    checker_.expect(stream_enabled(tag), "no request from the disabled %s stream", kStreamName[tag]);
     const int beats = len + 1;
-    std::snprintf(what, sizeof what, "burst length %d beats within BURST_LEN %d", beats, kBurstLen);
-    expect(beats >= 1 && beats <= kBurstLen, what);
+    checker_.expect(beats >= 1 && beats <= kBurstLen, "burst length %d beats within BURST_LEN %d", beats, kBurstLen);
     const uint32_t page_room = (kPageBytes - addr % kPageBytes) / kWordBytes;
-    std::snprintf(what, sizeof what, "burst at 0x%08x of %d beats stays inside its 4 KB page", addr, beats);
-    expect((addr % kPageBytes) + kWordBytes * static_cast<uint32_t>(beats) <= kPageBytes, what);
+    checker_.expect((addr % kPageBytes) + kWordBytes * static_cast<uint32_t>(beats) <= kPageBytes,
+                    "burst at 0x%08x of %d beats stays inside its 4 KB page", addr, beats);
     const uint32_t expected_addr = spec_.base[tag] + kWordBytes * static_cast<uint32_t>(next_entry_[tag]);
-    std::snprintf(what, sizeof what, "%s burst address 0x%08x is base + 8*%ld = 0x%08x", kStreamName[tag], addr,
-                  next_entry_[tag], expected_addr);
-    expect(addr == expected_addr, what);
+    checker_.expect(addr == expected_addr, "%s burst address 0x%08x is base + 8*%ld = 0x%08x", kStreamName[tag], addr,
+                    next_entry_[tag], expected_addr);
     const long left = spec_.n_entries - next_entry_[tag];
-    std::snprintf(what, sizeof what, "%s burst of %d beats reads nothing past n_entries (%ld left)", kStreamName[tag],
-                  beats, left);
-    expect(beats <= left, what);
-    // Credit: slots reserved from issue until popped never exceed the FIFO.
-    const long credit = issued_[tag] + beats - popped_;
-    max_credit_seen_ = std::max(max_credit_seen_, credit);
-    std::snprintf(what, sizeof what, "%s beats issued but not popped (%ld) never exceed %d", kStreamName[tag], credit,
-                  kFifoDepth);
-    expect(credit <= kFifoDepth, what);
+    checker_.expect(beats <= left, "%s burst of %d beats reads nothing past n_entries (%ld left)", kStreamName[tag],
+                    beats, left);
+    // Credit: slots reserved from issue until the entry leaves the FIFO for the
+    // staging register never exceed the 16 of the FIFO (17 with the staging register).
+    const long outstanding = issued_[tag] + beats - popped_;
+    // The beat landing in this very cycle may go straight into an empty staging register.
+    const bool landing_staged = beat_now_ && !inflight_.empty() && inflight_.front().tag == tag &&
+                                received_[tag] == popped_;
+    const long in_fifo = outstanding - (staged_stream(tag) || landing_staged ? 1 : 0);
+    max_credit_seen_ = std::max(max_credit_seen_, in_fifo);
+    max_outstanding_seen_ = std::max(max_outstanding_seen_, outstanding);
+    checker_.expect(in_fifo <= kFifoDepth,
+                    "%s beats issued and neither popped nor staged (%ld) never exceed the %d FIFO slots",
+                    kStreamName[tag], in_fifo, kFifoDepth);
+    checker_.expect(outstanding <= kPrimedEntries, "%s beats issued but not popped (%ld) never exceed %d",
+                    kStreamName[tag], outstanding, kPrimedEntries);
     // Length rule of section 9: min(BURST_LEN, free slots, entries left, beats to the page end).
     const long lower = std::min<long>({kBurstLen, rise_min_free_, left, static_cast<long>(page_room)});
-    std::snprintf(what, sizeof what,
-                  "%s burst of %d beats is min(BURST_LEN, free slots %ld, entries left %ld, page room %u) = %ld",
-                  kStreamName[tag], beats, rise_min_free_, left, page_room, lower);
-    expect(beats >= lower, what);
+    checker_.expect(beats >= lower,
+                    "%s burst of %d beats is min(BURST_LEN, free slots %ld, entries left %ld, page room %u) = %ld",
+                    kStreamName[tag], beats, rise_min_free_, left, page_room, lower);
     if (beats == kBurstLen) ++full_bursts_;
     if (beats == 1) ++single_bursts_;
     if (static_cast<uint32_t>(beats) == page_room && beats < kBurstLen && beats < left) ++page_cut_bursts_;
+    if (static_cast<uint32_t>(beats) == page_room) ++page_end_exact_;
 
+    const long latency = uniform(spec_.bus.lat_min, spec_.bus.lat_max);
+    inflight_.push_back({addr, len, tag, cycle_ + 1 + latency, 0, next_entry_[tag]});
     issued_[tag] += beats;
     next_entry_[tag] += beats;
-    const long latency = uniform(spec_.bus.lat_min, spec_.bus.lat_max);
-    inflight_.push_back({addr, len, tag, cycle_ + 1 + latency, 0});
   }
 
   void commit_edge(bool pop) {
@@ -592,16 +598,21 @@ class Harness {
     }
     if (pop) {
       ++popped_;
+      if (staged_entry()) ++staged_at_pop_;
       first_pop_done_ = true;
       if (spec_.stall_after_pops >= 0 && popped_ == spec_.stall_after_pops) {
         stall_begin_ = cycle_ + spec_.stall_phase;
         stall_end_ = stall_begin_ + spec_.stall_cycles;
       }
     }
+    // Entries that became whole this cycle: from the next cycle the model sees them.
+    while (static_cast<long>(complete_cycle_.size()) < complete_entries()) complete_cycle_.push_back(cycle_);
+    // Free slots as the strictest design counts them: the staging register holds
+    // the next entry only once it is whole.
     for (int stream = 0; stream < kStreams; ++stream) {
       free_history_[stream][2] = free_history_[stream][1];
       free_history_[stream][1] = free_history_[stream][0];
-      free_history_[stream][0] = kFifoDepth - (issued_[stream] - popped_);
+      free_history_[stream][0] = kFifoDepth - (issued_[stream] - popped_ - (staged_entry_settled() ? 1 : 0));
     }
   }
 
@@ -613,24 +624,20 @@ class Harness {
     dut_->pop_i = pop;
     dut_->eval();
     check_outputs(pop);
-    ctx_->timeInc(1);
-    dut_->clk_i = 1;
-    dut_->eval();
-    ++cycle_;
+    count_cycle();
+    kudu_unit::clock_cycle(dut_.get());
     commit_edge(pop);
-    ctx_->timeInc(1);
-    dut_->clk_i = 0;
-    dut_->eval();
   }
 
-  VerilatedContext* ctx_;
   std::unique_ptr<Vkudu_prefetch> dut_;
+  kudu_unit::Checker& checker_;
+  kudu_unit::Watchdog watchdog_;
   std::mt19937_64 rng_;
-  std::string case_name_;
   CaseSpec spec_;
   std::unordered_map<uint32_t, uint64_t> memory_;
   std::vector<uint64_t> table_[kStreams];
   std::vector<bool> tainted_;  // entries holding a beat answered with an error
+  std::vector<long> complete_cycle_;  // first cycle each entry was seen whole
   std::deque<Burst> inflight_;
   std::deque<long> pending_errors_;  // deadline cycle of each rd_err_o strobe owed
   long issued_[kStreams] = {0, 0, 0};
@@ -639,14 +646,15 @@ class Harness {
   long free_history_[kStreams][3] = {};
   long popped_ = 0;
   long start_cycle_ = -10;
-  long head_complete_since_ = -1;
   long primed_since_ = -1;
   long next_tick_ = -1;
+  long last_tick_cycle_ = -1;
   long stall_begin_ = -1;
   long stall_end_ = -1;
   long abort_cycle_ = -1;
   long next_beat_ok_cycle_ = 0;
   long rise_min_free_ = kFifoDepth;
+  long underrun_pop_ = -1;
   bool first_pop_done_ = false;
   bool hold_pops_ = false;
   bool error_seen_ = false;
@@ -702,64 +710,69 @@ CaseSpec random_case(Harness& harness, const std::string& name, int entries, int
   return spec;
 }
 
-// Longest read stall ridden out at one pop per microsecond, for one stall phase.
+// One stall trial at one pop per microsecond: a stall of the given length from
+// the given phase after a tick, well into steady state (one-beat bursts, FIFO
+// and staging register full). Returns whether it was ridden out.
+bool stall_trial(Harness& harness, long phase, long stall) {
+  CaseSpec spec;
+  spec.name = "stall " + std::to_string(stall) + " cycles at phase " + std::to_string(phase);
+  spec.n_entries = 400;
+  spec.fb_en = true;
+  spec.ff_en = true;
+  spec.base[0] = 0x10000000u + kPageBytes - 3 * kWordBytes;
+  spec.base[1] = 0x20000000u + 0x200u;
+  spec.base[2] = 0x30000000u + kPageBytes - 5 * kWordBytes;
+  spec.pop_mode = PopMode::Ticked;
+  spec.pop_period = kSampleDiv;
+  spec.bus.req_ready_prob = 0.8;
+  spec.bus.lat_min = 8;
+  spec.bus.lat_max = 40;
+  spec.stall_after_pops = 30;
+  spec.stall_phase = phase;
+  spec.stall_cycles = stall;
+  spec.stop_after_pops = 30 + stall / kSampleDiv + 30;
+  const CaseOutcome outcome = harness.run_case(spec);
+  harness.run_case_reset();
+  return outcome.completed && !outcome.underrun;
+}
+
+// Longest read stall ridden out at one phase, to 5 cycles.
 long stall_ridden_cycles(Harness& harness, long phase) {
-  auto trial = [&](long stall) {
-    CaseSpec spec;
-    spec.name = "stall " + std::to_string(stall) + " cycles at phase " + std::to_string(phase);
-    spec.n_entries = 400;
-    spec.fb_en = true;
-    spec.ff_en = true;
-    spec.base[0] = 0x10000000u + kPageBytes - 3 * kWordBytes;
-    spec.base[1] = 0x20000000u + 0x200u;
-    spec.base[2] = 0x30000000u + kPageBytes - 5 * kWordBytes;
-    spec.pop_mode = PopMode::Ticked;
-    spec.pop_period = kSampleDiv;
-    spec.bus.req_ready_prob = 0.8;
-    spec.bus.lat_min = 8;
-    spec.bus.lat_max = 40;
-    spec.stall_after_pops = 30;  // well into steady state: one-beat bursts, FIFO full
-    spec.stall_phase = phase;
-    spec.stall_cycles = stall;
-    spec.stop_after_pops = 30 + stall / kSampleDiv + 30;
-    const CaseOutcome outcome = harness.run_case(spec);
-    harness.run_case_reset();
-    return outcome.completed && !outcome.underrun;
-  };
   long good = 0, bad = 24 * kSampleDiv;
-  if (!trial(good)) return 0;
-  if (trial(bad)) return bad;
+  if (!stall_trial(harness, phase, good)) return 0;
+  if (stall_trial(harness, phase, bad)) return bad;
   while (bad - good > 5) {
     const long mid = (good + bad) / 2;
-    if (trial(mid)) good = mid; else bad = mid;
+    if (stall_trial(harness, phase, mid)) good = mid;
+    else bad = mid;
   }
   return good;
 }
 
-}  // namespace
-
-int main(int argc, char** argv) {
-  auto ctx = std::make_unique<VerilatedContext>();
-  ctx->commandArgs(argc, argv);
-  // Coverage builds write their data on every way out (tb/coverage/coverage_write.h).
-  kudu_cov::arm(ctx.get());
-  // +stall16: hold the stall to the requirement's full 16 us at every phase,
-  // with no allowance for the refill latency (a known miss, run on its own).
-  const bool strict_stall = std::strlen(ctx->commandArgsPlusMatch("stall16")) > 0;
-  Harness harness(ctx.get());
-  harness.power_up();
-
+void functional_cases(Harness& harness, kudu_unit::Checker& checker) {
   // Directed: every enable combination with small, exact and large tables.
-  const int directed_sizes[] = {1, 2, 15, 16, 17, kBurstLen + 1, 100};
+  const int directed_sizes[] = {1, 2, 15, 16, 17, 18, kBurstLen + 1, 100};
   for (int combo = 0; combo < 4; ++combo) {
     for (int entries : directed_sizes) {
-      CaseSpec spec = random_case(harness, "directed n=" + std::to_string(entries) + " combo " +
-                                               std::to_string(combo), entries, combo);
+      CaseSpec spec = random_case(harness, "directed n=" + std::to_string(entries) + " combo " + std::to_string(combo),
+                                  entries, combo);
       spec.bus = BusProfile{};
       spec.pop_mode = PopMode::Ticked;
       spec.pop_period = kSequencerPopPeriod;
       harness.run_case(spec);
     }
+  }
+  // Page ends: bases at a page start, one word and one burst before a page end.
+  const uint32_t page_offsets[] = {0, kPageBytes - kWordBytes, kPageBytes - kWordBytes * kBurstLen,
+                                   kPageBytes - kWordBytes * (kBurstLen + 1)};
+  for (uint32_t offset : page_offsets) {
+    CaseSpec spec = random_case(harness, "page end offset " + std::to_string(offset), 3 * kBurstLen + 5, 3);
+    for (int stream = 0; stream < kStreams; ++stream)
+      spec.base[stream] = 0x10000000u * static_cast<uint32_t>(stream + 1) + 7 * kPageBytes + offset;
+    spec.bus = BusProfile{};
+    spec.pop_mode = PopMode::Ticked;
+    spec.pop_period = kSequencerPopPeriod;
+    harness.run_case(spec);
   }
   // n_entries = 0: nothing is read, primed at once, no entry.
   for (int combo = 0; combo < 4; ++combo) {
@@ -779,12 +792,33 @@ int main(int argc, char** argv) {
       harness.run_case(fast);
     }
   }
+  // Underrun on the last entry (the last flattop sample): a read stall from the
+  // tick whose freed slot asks for the last entry, longer than the 17 entries
+  // landed last; every entry before the last is on time.
+  for (int combo = 1; combo < 4; ++combo) {
+    for (int entries : {18, 40, 100}) {
+      CaseSpec spec = random_case(harness, "underrun on the last entry n=" + std::to_string(entries) + " combo " +
+                                               std::to_string(combo),
+                                  entries, combo);
+      spec.bus = BusProfile{};
+      spec.pop_mode = PopMode::Ticked;
+      spec.pop_period = kSequencerPopPeriod;
+      spec.stall_after_pops = entries - kPrimedEntries;
+      spec.stall_phase = 0;
+      spec.stall_cycles = (kPrimedEntries + 1) * kSequencerPopPeriod + 100;
+      const CaseOutcome outcome = harness.run_case(spec);
+      checker.expect(outcome.underrun && outcome.underrun_pop == entries - 1,
+                     "underrun at the last entry's tick (entry %d), seen %d at entry %ld", entries - 1,
+                     outcome.underrun, outcome.underrun_pop);
+      harness.run_case_reset();
+    }
+  }
   // Random cases: sizes, bases, bus behaviour and pop pacing.
   for (int index = 0; index < 120; ++index) {
     const int entries = harness.chance() < 0.1 ? static_cast<int>(harness.uniform(1, 4096))
                                                : static_cast<int>(harness.uniform(1, 300));
-    CaseSpec spec = random_case(harness, "random " + std::to_string(index), entries,
-                                static_cast<int>(harness.uniform(0, 3)));
+    CaseSpec spec =
+        random_case(harness, "random " + std::to_string(index), entries, static_cast<int>(harness.uniform(0, 3)));
     if (harness.chance() < 0.4) {
       spec.pop_mode = PopMode::Ticked;
       spec.pop_period = static_cast<int>(harness.chance() < 0.5 ? kSequencerPopPeriod : harness.uniform(2, 200));
@@ -841,39 +875,77 @@ int main(int argc, char** argv) {
     harness.run_case(spec);
     harness.run_case(random_case(harness, "pulse after reset", 30, static_cast<int>(harness.uniform(0, 3))));
   }
-  const long functional_fails = harness.fails_;
+}
 
-  // Longest read stall ridden out at one pop per microsecond, worst phase.
-  long worst = -1;
-  const long phases[] = {1, 20, 45, 125, 250, 375, 499};
-  for (long phase : phases) {
-    const long ridden = stall_ridden_cycles(harness, phase);
-    worst = worst < 0 ? ridden : std::min(worst, ridden);
-  }
-  const double ridden_us = static_cast<double>(worst) / kSampleDiv;
-  // Section 9: 16 us less the refill latency (responder latency up to 40 cycles
-  // plus the unit's issue path) and the phase of the stall against the tick.
-  constexpr long kRefillAllowance = 40 + 24;
-  const bool stall_ok = worst >= 16 * kSampleDiv - (strict_stall ? 0 : kRefillAllowance);
+}  // namespace
 
-  const bool exercised = harness.full_bursts_ > 0 && harness.page_cut_bursts_ > 0 && harness.single_bursts_ > 0 &&
-                         harness.pops_checked_ > 10000 && harness.error_strobes_ > 0 && harness.resets_ > 5 &&
-                         harness.aborts_ > 3 && harness.restarts_ > 0 && harness.max_credit_seen_ == kFifoDepth &&
-                         harness.zero_stream_pops_ > 0;
-  const bool pass = harness.fails_ == 0 && exercised && stall_ok && harness.cycle_ < kWatchdogCycles;
+int main(int argc, char** argv) {
+  auto ctx = std::make_unique<VerilatedContext>();
+  ctx->commandArgs(argc, argv);
+  // Coverage builds write their data on every way out (tb/coverage/coverage_write.h).
+  kudu_cov::arm(ctx.get());
+  // +stall16: the 16 us read stall at the worst of 25 phases against the tick
+  // (a 16 us trial at each phase, and the longest ridden out there); otherwise
+  // the functional cases and the longest stall at 7 phases, against the same target.
+  const bool stall16 = kudu_unit::plusarg_flag(ctx.get(), "stall16");
   // The default build reports under the plain name; other BURST_LEN builds add a suffix.
   const std::string suffix = kBurstLen == 8 ? "" : "_bl" + std::to_string(kBurstLen);
-  std::printf("MEASURED prefetch_stall_ridden_us%s=%.2f (target 16)\n", suffix.c_str(), ridden_us);
-  std::printf("MEASURED prefetch_bursts=%ld full=%ld single=%ld cut_at_4k=%ld pops=%ld error_beats=%ld "
-              "rd_err_strobes=%ld aborts=%ld restarts=%ld resets=%ld max_credit=%ld late_ticks=%ld\n",
+  kudu_unit::Checker checker(std::string(stall16 ? "unit_prefetch_stall16" : "unit_prefetch") + suffix,
+                             static_cast<long>(kudu_unit::plusarg_u64(ctx.get(), "max_prints", 25)));
+  Harness harness(ctx.get(), checker);
+  harness.power_up();
+
+  if (!stall16) functional_cases(harness, checker);
+
+  // Phases of the stall's start against the tick: the corners just after a tick
+  // and just before the next, and an even spread between.
+  std::vector<long> phases;
+  if (stall16) {
+    for (long phase : {0L, 1L, 2L, 3L, 5L, 498L, 499L}) phases.push_back(phase);
+    for (long step = 1; step <= 18; ++step) phases.push_back(step * kSampleDiv / 19);
+  } else {
+    phases = {1, 20, 45, 125, 250, 375, 499};
+  }
+  long worst = -1, worst_phase = -1;
+  int exact_trials = 0, exact_ok = 0;
+  for (long phase : phases) {
+    if (stall16) {
+      ++exact_trials;
+      const bool ok = stall_trial(harness, phase, kStallTarget);
+      checker.expect(ok, "a 16 us read stall from phase %ld after the tick is ridden out", phase);
+      if (ok) ++exact_ok;
+    }
+    const long ridden = stall_ridden_cycles(harness, phase);
+    if (worst < 0 || ridden < worst) {
+      worst = ridden;
+      worst_phase = phase;
+    }
+  }
+  checker.set_context("");
+  const double ridden_us = static_cast<double>(worst) / kSampleDiv;
+  std::printf("MEASURED prefetch_stall_ridden_us%s=%.2f (worst of %zu phases at phase %ld, target 16)\n",
+              suffix.c_str(), ridden_us, phases.size(), worst_phase);
+  if (stall16) std::printf("MEASURED prefetch_stall16_phases_ridden=%d/%d\n", exact_ok, exact_trials);
+  std::printf("MEASURED prefetch_bursts=%ld full=%ld single=%ld cut_at_4k=%ld to_page_end=%ld pops=%ld "
+              "staged_at_pop=%ld error_beats=%ld rd_err_strobes=%ld aborts=%ld restarts=%ld resets=%ld "
+              "max_fifo_credit=%ld max_outstanding=%ld late_ticks=%ld\n",
               harness.bursts_, harness.full_bursts_, harness.single_bursts_, harness.page_cut_bursts_,
-              harness.pops_checked_, harness.error_beats_, harness.error_strobes_, harness.aborts_, harness.restarts_,
-              harness.resets_, harness.max_credit_seen_, harness.late_ticks_);
-  std::printf("RESULT %s unit_prefetch%s BURST_LEN=%d: %ld checks, %ld cases, %ld cycles, %ld failures "
-              "(%ld functional)%s%s\n",
-              pass ? "PASS" : "FAIL", strict_stall ? "_stall16" : "", kBurstLen, harness.checks_, harness.cases_, harness.cycle_, harness.fails_,
-              functional_fails, exercised ? "" : ", coverage of the cases incomplete",
-              stall_ok ? "" : ", stall target missed");
-  kudu_cov::write();
-  return pass ? 0 : 1;
+              harness.page_end_exact_, harness.pops_checked_, harness.staged_at_pop_, harness.error_beats_,
+              harness.error_strobes_, harness.aborts_, harness.restarts_, harness.resets_, harness.max_credit_seen_,
+              harness.max_outstanding_seen_, harness.late_ticks_);
+  checker.expect(worst >= kStallTarget, "the longest stall ridden out at the worst phase, %ld cycles, is at least 16 us",
+                 worst);
+  if (stall16) {
+    checker.expect(static_cast<int>(phases.size()) >= 16, "at least 16 phases swept");
+  } else {
+    checker.expect(harness.full_bursts_ > 0 && harness.page_cut_bursts_ > 0 && harness.single_bursts_ > 0 &&
+                       harness.page_end_exact_ > 0 && harness.pops_checked_ > 10000 && harness.error_strobes_ > 0 &&
+                       harness.resets_ > 5 && harness.aborts_ > 3 && harness.restarts_ > 0 &&
+                       harness.max_credit_seen_ == kFifoDepth && harness.max_outstanding_seen_ == kPrimedEntries &&
+                       harness.zero_stream_pops_ > 0 && harness.staged_at_pop_ > 1000,
+                   "coverage of the cases: full, single, page-cut bursts, pops, errors, resets, aborts, restarts, "
+                   "a full FIFO behind a full staging register");
+  }
+  return checker.finish("BURST_LEN=" + std::to_string(kBurstLen) + ", " + std::to_string(harness.cases_) + " cases, " +
+                        std::to_string(harness.cycle_) + " cycles");
 }

@@ -2,15 +2,15 @@
 // integer round-half-up and saturation, directed corners, random and exhaustive.
 #include <cstdint>
 #include <cstdio>
-#include <cstdlib>
 #include <functional>
 #include <memory>
 #include <random>
+#include <string>
 #include <vector>
 
 #include "Vkudu_tb_round_sat.h"
+#include "unit_bench.h"
 #include "verilated.h"
-#include "coverage_write.h"
 
 namespace {
 
@@ -48,13 +48,12 @@ void reference(__int128 value, int shift, int out_w, int64_t* out, bool* sat) {
 
 class Harness {
  public:
-  explicit Harness(VerilatedContext* ctx) : dut_(new Vkudu_tb_round_sat(ctx)) {}
+  Harness(VerilatedContext* ctx, kudu_unit::Checker& checker)
+      : dut_(new Vkudu_tb_round_sat(ctx)), checker_(checker), watchdog_(checker, kWatchdogEvals) {}
 
+  // One evaluation of the combinational unit: the watchdog counts evaluations.
   void apply(__int128 raw) {
-    if (++evals_ > kWatchdogEvals) {
-      std::printf("RESULT FAIL unit_round_sat: watchdog after %ld evaluations\n", evals_);
-      std::exit(1);
-    }
+    watchdog_.tick();
     const unsigned __int128 bits = static_cast<unsigned __int128>(raw);
     for (int word = 0; word < 3; ++word) dut_->in_i[word] = static_cast<uint32_t>(bits >> (32 * word));
     dut_->in_i[2] &= 0x3f;  // 70 bits
@@ -70,23 +69,19 @@ class Harness {
       reference(value, set.shift, set.out_w, &want, &want_sat);
       const int64_t got = static_cast<int64_t>(sign_extend(set.out(*dut_), set.out_w));
       const bool got_sat = set.sat(*dut_);
-      ++checks_;
-      if (got != want || got_sat != want_sat) {
-        if (++fails_ <= 10) {
-          std::printf("FAIL %s in=%lld: expected out=%lld sat=%d, got out=%lld sat=%d\n", set.name,
-                      static_cast<long long>(value), static_cast<long long>(want), want_sat,
+      checker_.expect(got == want && got_sat == want_sat, "%s in=%lld: expected out=%lld sat=%d, got out=%lld sat=%d",
+                      set.name, static_cast<long long>(value), static_cast<long long>(want), want_sat,
                       static_cast<long long>(got), got_sat);
-        }
-      }
       if (want_sat) ++saturations_;
     }
   }
 
-  long checks_ = 0, fails_ = 0, saturations_ = 0;
+  long saturations_ = 0;
 
  private:
   std::unique_ptr<Vkudu_tb_round_sat> dut_;
-  long evals_ = 0;
+  kudu_unit::Checker& checker_;
+  kudu_unit::Watchdog watchdog_;
 };
 
 }  // namespace
@@ -96,7 +91,8 @@ int main(int argc, char** argv) {
   ctx->commandArgs(argc, argv);
   // Coverage builds write their data on every way out (tb/coverage/coverage_write.h).
   kudu_cov::arm(ctx.get());
-  Harness harness(ctx.get());
+  kudu_unit::Checker checker("unit_round_sat", 10);
+  Harness harness(ctx.get(), checker);
 
   using D = Vkudu_tb_round_sat;
   const std::vector<Instance> sets = {
@@ -156,11 +152,8 @@ int main(int argc, char** argv) {
     harness.check_all(raw, sets);
   }
 
-  std::printf("MEASURED round_sat_checks=%ld saturating_cases=%ld\n", harness.checks_,
-              harness.saturations_);
-  const bool pass = harness.fails_ == 0 && harness.checks_ > 100000 && harness.saturations_ > 1000;
-  std::printf("RESULT %s unit_round_sat: %ld checks over %zu parameter sets, %ld failures\n",
-              pass ? "PASS" : "FAIL", harness.checks_, sets.size(), harness.fails_);
-  kudu_cov::write();
-  return pass ? 0 : 1;
+  std::printf("MEASURED round_sat_checks=%ld saturating_cases=%ld\n", checker.checks(), harness.saturations_);
+  checker.expect(checker.checks() > 100000, "at least 100000 checks (%ld)", checker.checks());
+  checker.expect(harness.saturations_ > 1000, "at least 1000 saturating cases (%ld)", harness.saturations_);
+  return checker.finish("over " + std::to_string(sets.size()) + " parameter sets");
 }

@@ -16,6 +16,7 @@ module kudu_tb_seq
     input  logic [ 2:0] cfg_rd_prot_i,
     input  logic [ 3:0] cfg_wr_cache_i,
     input  logic [ 2:0] cfg_wr_prot_i,
+    input  logic [ 3:0] cfg_adc_delay_i,
     output logic        cfgo_enable_o,
     output logic        cfgo_irq_en_o,
     output logic [31:0] cfgo_desc_addr_o,
@@ -24,6 +25,7 @@ module kudu_tb_seq
     output logic [ 2:0] cfgo_rd_prot_o,
     output logic [ 3:0] cfgo_wr_cache_o,
     output logic [ 2:0] cfgo_wr_prot_o,
+    output logic [ 3:0] cfgo_adc_delay_o,
     input  logic        trig_i,
     input  logic        interlock_i,
     input  logic        tick_i,
@@ -45,6 +47,7 @@ module kudu_tb_seq
     input  logic        sh_cap_en_i,
     input  logic        sh_det_emu_i,
     input  logic        sh_emu_ext_i,
+    input  logic        sh_pole_exact_i,
     input  logic [15:0] sh_fill_len_i,
     input  logic [15:0] sh_flat_len_i,
     input  logic [15:0] sh_decay_len_i,
@@ -75,15 +78,28 @@ module kudu_tb_seq
     output logic [31:0] stat_addr_o,
     output logic [31:0] rec_tag_o,
     output logic [31:0] rec_pulse_count_o,
-    output logic [15:0] rec_flags_o,
+    output logic [31:0] rec_flags_o,
     output logic [15:0] rec_abort_index_o,
     output logic [15:0] rec_sat_count_o,
     output logic [15:0] rec_ignored_trigs_o,
+    output logic [15:0] rec_emu_sat_count_o,
+    output logic [31:0] rec_reserved_o,
+    output logic [31:0] rec_peak_drive_sq_o,
+    output logic [31:0] rec_peak_field_sq_o,
     input  logic        stat_done_i,
     input  logic        stat_err_i,
+    input  logic [31:0] peak_drive_sq_i,
+    input  logic [31:0] peak_field_sq_i,
+    input  logic [15:0] emu_sat_count_i,
+    input  logic        emu_state_sat_i,
+    input  logic        emu_out_sat_i,
+    input  logic        mon_idle_i,
+    output logic [ 3:0] adc_delay_o,
     output logic        role_active_o,
     output logic        role_first_o,
+    output logic        role_last_o,
     output logic [ 1:0] role_slope_o,
+    output logic [ 1:0] role_next_slope_o,
     output logic        role_drive_en_o,
     output logic        role_capture_o,
     output logic        role_beam_o,
@@ -94,10 +110,14 @@ module kudu_tb_seq
     output logic        irq_o,
     output logic [31:0] st_tag_o,
     output logic [31:0] st_pulse_count_o,
-    output logic [15:0] st_flags_o,
+    output logic [31:0] st_flags_o,
     output logic [15:0] st_abort_index_o,
     output logic [15:0] st_sat_count_o,
     output logic [15:0] st_ignored_trigs_o,
+    output logic [15:0] st_emu_sat_count_o,
+    output logic [31:0] st_reserved_o,
+    output logic [31:0] st_peak_drive_sq_o,
+    output logic [31:0] st_peak_field_sq_o,
     output logic        st_written_o,
     output logic        st_wr_err_o,
     input  logic        irq_ack_i
@@ -120,6 +140,7 @@ module kudu_tb_seq
   assign cfg_in.rd_prot         = cfg_rd_prot_i;
   assign cfg_in.wr_cache        = cfg_wr_cache_i;
   assign cfg_in.wr_prot         = cfg_wr_prot_i;
+  assign cfg_in.adc_delay       = cfg_adc_delay_i;
 
   assign cfgo_enable_o          = cfg_out.enable;
   assign cfgo_irq_en_o          = cfg_out.irq_en;
@@ -129,6 +150,7 @@ module kudu_tb_seq
   assign cfgo_rd_prot_o         = cfg_out.rd_prot;
   assign cfgo_wr_cache_o        = cfg_out.wr_cache;
   assign cfgo_wr_prot_o         = cfg_out.wr_prot;
+  assign cfgo_adc_delay_o       = cfg_out.adc_delay;
 
   assign fetch_result.bus_err   = res_bus_err_i;
   assign fetch_result.torn      = res_torn_i;
@@ -144,6 +166,7 @@ module kudu_tb_seq
   assign shadow.cap_en          = sh_cap_en_i;
   assign shadow.det_emu         = sh_det_emu_i;
   assign shadow.emu_ext         = sh_emu_ext_i;
+  assign shadow.pole_exact      = sh_pole_exact_i;
   assign shadow.fill_len        = sh_fill_len_i;
   assign shadow.flat_len        = sh_flat_len_i;
   assign shadow.decay_len       = sh_decay_len_i;
@@ -171,10 +194,16 @@ module kudu_tb_seq
   assign rec_abort_index_o      = stat_rec.abort_index;
   assign rec_sat_count_o        = stat_rec.sat_count;
   assign rec_ignored_trigs_o    = stat_rec.ignored_trigs;
+  assign rec_emu_sat_count_o    = stat_rec.emu_sat_count;
+  assign rec_reserved_o         = stat_rec.reserved;
+  assign rec_peak_drive_sq_o    = stat_rec.peak_drive_sq;
+  assign rec_peak_field_sq_o    = stat_rec.peak_field_sq;
 
   assign role_active_o          = role.active;
   assign role_first_o           = role.first;
+  assign role_last_o            = role.last;
   assign role_slope_o           = role.slope;
+  assign role_next_slope_o      = role.next_slope;
   assign role_drive_en_o        = role.drive_en;
   assign role_capture_o         = role.capture;
   assign role_beam_o            = role.beam;
@@ -188,6 +217,10 @@ module kudu_tb_seq
   assign st_abort_index_o       = status.rec.abort_index;
   assign st_sat_count_o         = status.rec.sat_count;
   assign st_ignored_trigs_o     = status.rec.ignored_trigs;
+  assign st_emu_sat_count_o     = status.rec.emu_sat_count;
+  assign st_reserved_o          = status.rec.reserved;
+  assign st_peak_drive_sq_o     = status.rec.peak_drive_sq;
+  assign st_peak_field_sq_o     = status.rec.peak_field_sq;
   assign st_written_o           = status.written;
   assign st_wr_err_o            = status.wr_err;
 
@@ -230,6 +263,13 @@ module kudu_tb_seq
       .stat_rec_o      (stat_rec),
       .stat_done_i     (stat_done_i),
       .stat_err_i      (stat_err_i),
+      .peak_drive_sq_i (peak_drive_sq_i),
+      .peak_field_sq_i (peak_field_sq_i),
+      .emu_sat_count_i (emu_sat_count_i),
+      .emu_state_sat_i (emu_state_sat_i),
+      .emu_out_sat_i   (emu_out_sat_i),
+      .mon_idle_i      (mon_idle_i),
+      .adc_delay_o     (adc_delay_o),
       .role_o          (role),
       .force_zero_o    (force_zero_o),
       .phase_o         (phase),

@@ -2,18 +2,18 @@
 // the first edge after release, then the input delayed by exactly two edges.
 #include <cstdint>
 #include <cstdio>
-#include <cstdlib>
 #include <deque>
 #include <memory>
 #include <random>
+#include <string>
 
 #include "Vkudu_tb_sync.h"
+#include "unit_bench.h"
 #include "verilated.h"
-#include "coverage_write.h"
 
 namespace {
 
-constexpr int kStages = 2;              // two-flop synchronizer
+constexpr int kStages = 2;                // two-flop synchronizer
 constexpr long kWatchdogCycles = 400000;  // the test needs about 0.2 million
 constexpr uint32_t kLowReset = 0x0, kHighReset = 0x1, kBusReset = 0xA5;
 
@@ -23,55 +23,45 @@ struct Inputs {
 
 class Harness {
  public:
-  explicit Harness(VerilatedContext* ctx) : dut_(new Vkudu_tb_sync(ctx)) {
+  Harness(VerilatedContext* ctx, kudu_unit::Checker& checker)
+      : dut_(new Vkudu_tb_sync(ctx)), checker_(checker), watchdog_(checker, kWatchdogCycles) {
     dut_->clk_i = 0;
     dut_->rst_ni = 1;
     dut_->eval();
   }
 
   void expect(bool ok, const char* what) {
-    ++checks_;
-    if (!ok && ++fails_ <= 10)
-      std::printf("FAIL cycle %ld: %s (low=%u high=%u bus=0x%02x)\n", cycles_, what, dut_->low_q_o,
-                  dut_->high_q_o, dut_->bus_q_o);
+    checker_.expect(ok, "%s (low=%u high=%u bus=0x%02x)", what, dut_->low_q_o, dut_->high_q_o, dut_->bus_q_o);
   }
 
   void check_reset_value(const char* what) {
-    expect(dut_->low_q_o == kLowReset && dut_->high_q_o == kHighReset && dut_->bus_q_o == kBusReset,
-           what);
+    expect(dut_->low_q_o == kLowReset && dut_->high_q_o == kHighReset && dut_->bus_q_o == kBusReset, what);
   }
 
   // Asynchronous assert with the clock low and away from an edge: the outputs
   // take the reset value at once.
   void assert_reset() {
-    dut_->rst_ni = 0;
-    dut_->eval();
+    kudu_unit::assert_reset(dut_.get());
     check_reset_value("reset value right after rst_ni falls, before any edge");
     history_.clear();
+    ++resets_;
   }
 
   void release_reset() {
-    dut_->rst_ni = 1;
-    dut_->eval();
+    kudu_unit::release_reset(dut_.get());
     edges_since_release_ = 0;
   }
 
   void cycle(Inputs in) {
-    if (++cycles_ > kWatchdogCycles) {
-      std::printf("RESULT FAIL unit_sync: watchdog after %ld cycles\n", cycles_);
-      std::exit(1);
-    }
+    watchdog_.tick();
     dut_->low_d_i = in.low & 1;
     dut_->high_d_i = in.high & 1;
     dut_->bus_d_i = in.bus & 0xff;
-    dut_->eval();
-    dut_->clk_i = 1;
-    dut_->eval();
-    dut_->clk_i = 0;
-    // Inputs change right after the edge, as an asynchronous source may.
-    dut_->low_d_i = ~in.low & 1;
-    dut_->bus_d_i = ~in.bus & 0xff;
-    dut_->eval();
+    kudu_unit::clock_cycle(dut_.get(), [&]() {
+      // Inputs change right after the edge, as an asynchronous source may.
+      dut_->low_d_i = ~in.low & 1;
+      dut_->bus_d_i = ~in.bus & 0xff;
+    });
     if (!dut_->rst_ni) {
       check_reset_value("reset value held during reset");
       return;
@@ -90,12 +80,14 @@ class Harness {
     }
   }
 
-  long checks_ = 0, fails_ = 0, delayed_checks_ = 0;
+  long delayed_checks_ = 0;
+  int resets_ = 0;
 
  private:
   std::unique_ptr<Vkudu_tb_sync> dut_;
   std::deque<Inputs> history_;
-  long cycles_ = 0;
+  kudu_unit::Checker& checker_;
+  kudu_unit::Watchdog watchdog_;
   int edges_since_release_ = 0;
 };
 
@@ -106,7 +98,8 @@ int main(int argc, char** argv) {
   ctx->commandArgs(argc, argv);
   // Coverage builds write their data on every way out (tb/coverage/coverage_write.h).
   kudu_cov::arm(ctx.get());
-  Harness harness(ctx.get());
+  kudu_unit::Checker checker("unit_sync", 10);
+  Harness harness(ctx.get(), checker);
   std::mt19937 rng(0x5eed0003);
   auto random_inputs = [&]() { return Inputs{rng() & 1, rng() & 1, rng() & 0xff}; };
 
@@ -131,9 +124,8 @@ int main(int argc, char** argv) {
   }
   for (int iter = 0; iter < 1000; ++iter) harness.cycle(random_inputs());
 
-  const bool pass = harness.fails_ == 0 && harness.delayed_checks_ > 10000;
-  std::printf("RESULT %s unit_sync: %ld checks (%ld delayed-value cycles), 41 resets, %ld failures\n",
-              pass ? "PASS" : "FAIL", harness.checks_, harness.delayed_checks_, harness.fails_);
-  kudu_cov::write();
-  return pass ? 0 : 1;
+  checker.expect(harness.delayed_checks_ > 10000, "more than 10000 delayed-value cycles (%ld)",
+                 harness.delayed_checks_);
+  return checker.finish(std::to_string(harness.delayed_checks_) + " delayed-value cycles, " +
+                        std::to_string(harness.resets_) + " resets");
 }
