@@ -1,9 +1,14 @@
 # kudu_capture: FIFO count never above 16 with pointers apart by the count; no
 # write burst is requested, nor a W beat loaded, for data not in the FIFO.
-# BURST_LEN 8 (default) and 4 (tested as well).
+# BURST_LEN 8 (default) and 4 (tested as well), every input free. The status
+# tasks (BURST_LEN 8, and 2 where the record is longer than BURST_LEN) add the
+# sequencer's status request and prove the status write one 4-beat burst at the
+# latched address with the record's words in order (kudu_props_capture.sv).
 [tasks]
 bl8
 bl4
+status8
+status2
 
 [options]
 mode prove
@@ -13,8 +18,10 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-bl8: read_slang -DFORMAL -DSYNTHESIS -G BURST_LEN=8 --top kudu_formal_capture kudu_pkg.sv kudu_storage.sv kudu_capture.sv kudu_formal_reset.sv kudu_formal_capture.sv
-bl4: read_slang -DFORMAL -DSYNTHESIS -G BURST_LEN=4 --top kudu_formal_capture kudu_pkg.sv kudu_storage.sv kudu_capture.sv kudu_formal_reset.sv kudu_formal_capture.sv
+bl8: read_slang -DFORMAL -DSYNTHESIS -G BURST_LEN=8 --top kudu_formal_capture kudu_pkg.sv kudu_storage.sv kudu_capture.sv kudu_formal_reset.sv kudu_props_capture.sv kudu_formal_capture.sv
+bl4: read_slang -DFORMAL -DSYNTHESIS -G BURST_LEN=4 --top kudu_formal_capture kudu_pkg.sv kudu_storage.sv kudu_capture.sv kudu_formal_reset.sv kudu_props_capture.sv kudu_formal_capture.sv
+status8: read_slang -DFORMAL -DSYNTHESIS -G BURST_LEN=8 -G STATUS_WRITE=1 --top kudu_formal_capture kudu_pkg.sv kudu_storage.sv kudu_capture.sv kudu_formal_reset.sv kudu_props_capture.sv kudu_formal_capture.sv
+status2: read_slang -DFORMAL -DSYNTHESIS -G BURST_LEN=2 -G STATUS_WRITE=1 --top kudu_formal_capture kudu_pkg.sv kudu_storage.sv kudu_capture.sv kudu_formal_reset.sv kudu_props_capture.sv kudu_formal_capture.sv
 prep -top kudu_formal_capture
 
 [files]
@@ -22,4 +29,5 @@ prep -top kudu_formal_capture
 ../../rtl/kudu_storage.sv
 ../../rtl/kudu_capture.sv
 kudu_formal_reset.sv
+kudu_props_capture.sv
 kudu_formal_capture.sv

@@ -24,10 +24,12 @@ module kudu_formal_prefetch #(
 
   localparam int unsigned NumStreams = 3;
   localparam int unsigned OwedW = 6;  // beats of accepted bursts not yet returned
+  localparam int unsigned SlotW = $clog2(kudu_pkg::FifoDepth + 1);
 
   logic             rd_req_valid;
   logic [      7:0] rd_req_len;
   logic [      1:0] rd_req_tag;
+  logic             entry_valid;
   logic             req_accept;
   logic [OwedW-1:0] owed_q       [NumStreams];
 
@@ -62,7 +64,7 @@ module kudu_formal_prefetch #(
       .rd_beat_err_i  (rd_beat_err_i),
       .rd_beat_tag_i  (rd_beat_tag_i),
       .pop_i          (pop_i),
-      .entry_valid_o  (),
+      .entry_valid_o  (entry_valid),
       .primed_o       (),
       .rd_err_o       (),
       .sp_re_o        (),
@@ -71,6 +73,29 @@ module kudu_formal_prefetch #(
       .gain_im_o      (),
       .ff_re_o        (),
       .ff_im_o        ()
+  );
+
+  // The port properties with the staging register (also bound into unit_prefetch).
+  kudu_props_prefetch #(
+      .SLOT_W(SlotW)
+  ) u_props (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (start_i),
+      .fb_en_i        (fb_en_i),
+      .ff_en_i        (ff_en_i),
+      .rd_req_valid_o (rd_req_valid),
+      .rd_req_len_o   (rd_req_len),
+      .rd_req_tag_o   (rd_req_tag),
+      .rd_req_ready_i (rd_req_ready_i),
+      .rd_beat_valid_i(rd_beat_valid_i),
+      .rd_beat_tag_i  (rd_beat_tag_i),
+      .pop_i          (pop_i),
+      .entry_valid_o  (entry_valid),
+      .reserved_q     (u_dut.reserved_q),
+      .landed_q       (u_dut.landed_q),
+      .enabled_q      (u_dut.enabled_q),
+      .stage_valid_q  (u_dut.stage_valid_q)
   );
 
   assign req_accept = rd_req_valid && rd_req_ready_i;
