@@ -1178,18 +1178,21 @@ Control
     read port (prefix rd_, with tag: 0 SP, 1 GAIN, 2 FF)
     in  pop_i                                            at the tick: take the staging register
     out entry_valid_o, primed_o                          staging register full; 17 entries (or all)
-    out rd_err_o                                         strobe: a table beat with RRESP error
+    out rd_err_o                                         strobe: a table beat with RRESP error, the
+                                                         cycle after the beat reaches the client (the
+                                                         master registers R: h + 2 in all, 8.1)
     out sp_re_o[N], sp_im_o[N], gain_re_o[N], gain_im_o[N], ff_re_o[N], ff_im_o[N]
 
   kudu_capture #(AXI_AW, DATA_W, BURST_LEN)
     in  start_i, ucap_base_i[32], vcap_base_i[32], n_samples_i[16], cap_en_i   taken at start_i
     in  abort_i                                          level: no new burst, discard the rest
     in  push_i, u_re_i[N], u_im_i[N], v_re_i[N], v_im_i[N]
-    out overflow_o                                       strobe: push while full
+    out overflow_o                                       strobe: push while full, the cycle after it
     write port (prefix wr_)
     in  stat_req_i, stat_addr_i[32], stat_rec_i (status_rec_t)
     out stat_done_o, stat_err_o                          strobe, error with it
-    out wr_err_o                                         strobe: BRESP error on capture data
+    out wr_err_o                                         strobe: BRESP error on capture data, the cycle
+                                                         after the response reaches the client
     out idle_o                                           nothing pending or outstanding
 
   kudu_sequencer #(AXI_AW, MAX_SAMPLES)
@@ -1208,7 +1211,8 @@ Control
     out stat_req_o, stat_addr_o[32], stat_rec_o (status_rec_t); in stat_done_i, stat_err_i
     in  peak_drive_sq_i[32], peak_field_sq_i[32], emu_sat_count_i[16],
         emu_state_sat_i, emu_out_sat_i, mon_idle_i       from kudu_monitor (6.8)
-    out adc_delay_o[4]                                   sampled cfg adc_delay, moved to the output
+    out adc_delay_o[4]                                   sampled cfg adc_delay (15 shown as 14), moved
+                                                         to the output
                                                          at the active-set load; 0 after reset
     out role_o (sample_role_t), force_zero_o
     out phase_o (phase_e), busy_o, irq_o, status_o (status_t); in irq_ack_i
