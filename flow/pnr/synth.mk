@@ -19,7 +19,7 @@ synth-$(1): pnr-tools
 	  DESIGN_CONFIG=$(SYNTH_DIR)/$(1)/src/flow/$(1)/config.mk KUDU_ROOT=$(SYNTH_DIR)/$(1)/src \
 	  WORK_HOME=$(SYNTH_DIR)/$(1)/work NUM_CORES=$(SYNTH_CORES) $(SYNTH_STEP) \
 	  > $(SYNTH_DIR)/$(1)/flow.log 2>&1 || { tail -n 30 $(SYNTH_DIR)/$(1)/flow.log; exit 1; }
-	python3 -c 'import json, sys; \
+	@python3 -c 'import json, sys; \
 	  m = json.load(open(sys.argv[1])); \
 	  keys = ["floorplan__design__instance__count__stdcell", "floorplan__design__instance__area", \
 	          "floorplan__timing__setup__ws", "floorplan__timing__hold__ws"]; \
