@@ -245,7 +245,14 @@ Each row is in or out of the range:
 The u sample's phase decides, so with λ = 1 the first decay sample's row (its
 u is the last flattop drive) is out of the decay range and every decay row has
 u = 0 exactly. The first in-range row of a pulse starts the range:
-``first_index`` = its k. For every in-range row, n = k − ``first_index``.
+``first_index`` = its k. For every in-range row, n = k − ``first_index``,
+taken modulo 2^16 (an index that wraps inside a range is a sequence error).
+
+A fill range assumes the cavity starts from rest: ``kudu_llrf``'s emulator
+clears its state at a pulse's first sample, but the monitor's v_0 (and one
+component of v_1, through the detector's pairing) still carries the previous
+pulse's residual field, so rows 1 and 2 break Eq. (3). After a pulse that left
+the cavity charged, wait for the field to decay, or take a window from k = 3.
 
 Base functions of n, with s = min(``base_shift``, 12):
 
@@ -436,7 +443,8 @@ detuning line of row k, Δω_(k−1)T, the value ``kudu_llrf``'s detuning genera
 holds for sample k − 1 (its section 6.5; the row's u sample). A
 double-precision NumPy run of the bench's pulse, with the 18-bit rounding and
 the detector's pairing and an LS solve as above, gives the expected error;
-each bound is about three times it:
+each bound is set at about three times it (the measured fill detuning, 2.16
+Hz on the bench's IF parity, leaves a margin of 1.4):
 
 ==============  =====================  =================  ===========================
 range           figure                 double-precision   bound
@@ -502,7 +510,7 @@ run                what it shows
                    overruns, more than 4,095 rows; a swap at the boundary; reset in operation;
                    random initial state
 ``bench_lsq``      with ``kudu_llrf`` (section 7's pulse) over the decay and, in a second
-                   pulse, the fill: both chains against their models; NumPy solves Eq. (8)
+                   pulse started with the cavity at rest, the fill: both chains against their models; NumPy solves Eq. (8)
                    from the record in double precision and checks section 7's bounds; the
                    figures are printed as ``MEASURED`` lines
 formal ``lsq``     ``record_o`` changes only in a cycle with ``done_o``; the active set
