@@ -489,6 +489,13 @@ v_k share one component. The first decay sample's v still holds two flattop
 outputs and the second one, so arg(v_k·conj(v_(k−1))) follows the free decay
 from j = 2 on (j = 3 for L = 2), and ℓ_k from j = 1 on.
 
+Behind ``kudu_vsum`` (the eight-cavity sum detects each probe before it
+calibrates and re-modulates the sum) v_k depends on three successive cavity
+outputs, so every first clean sample comes one later: j = L + 2. Program
+``fit_skip`` = L + 2 there (``system_bench``). The per-sample bound of 11.2
+assumes a field rounded once; through the sum the field error is the sum's
+(about 4 LSB in ``system_bench``), and the bound scales with it.
+
 In the free decay (u = 0, detuning held, so d is constant) the interleave
 makes arg(v_k·conj(v_(k−1))) alternate about d by ±(a·sin 2θ_k − d·cos 2θ_k)
 to first order (θ_k the field's phase): its amplitude reaches

@@ -253,6 +253,10 @@ clears its state at a pulse's first sample, but the monitor's v_0 (and one
 component of v_1, through the detector's pairing) still carries the previous
 pulse's residual field, so rows 1 and 2 break Eq. (3). After a pulse that left
 the cavity charged, wait for the field to decay, or take a window from k = 3.
+Likewise the first decay rows still carry the last flattop drive through the
+detector's pairing: behind ``kudu_vsum``, which adds one more sample of
+pairing, the default decay range misses section 7's ω½T bound (−1.46·10⁻³ in
+``system_bench``), and a window from decay row 3 meets it (−6.7·10⁻⁴).
 
 Base functions of n, with s = min(``base_shift``, 12):
 

@@ -1,0 +1,1783 @@
+// System bench run: eight probes of one cavity -> kudu_vsum -> kudu_llrf -> kudu_predistort ->
+// klystron -> the cavity; the monitor port into kudu_lsq, kudu_detune_est and kudu_interlock,
+// whose trip drives interlock_i. The bit-true models run chained the same way, each fed only by
+// the model before it, and every block is compared with its own model; a reset in operation,
+// three pulses from one rewritten descriptor, and an interlock trip to end.
+#include <verilated.h>
+
+#include <algorithm>
+#include <cmath>
+#include <complex>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+#include "Vkudu_tb_system.h"
+#include "axi_mem.h"
+#include "coverage_write.h"
+#include "host.h"
+#include "kudu_detune_est_model.h"
+#include "kudu_interlock_model.h"
+#include "kudu_lsq_model.h"
+#include "kudu_model.h"
+#include "kudu_predistort_model.h"
+#include "kudu_vsum_model.h"
+
+using kudu::Cplx;
+using kudu::Descriptor;
+using kudu::TableEntry;
+using kudu_tb::AxiMasterOut;
+using kudu_tb::AxiMem;
+using kudu_tb::AxiSlaveOut;
+using kudu_tb::Host;
+using kudu_tb::StatusRec;
+
+namespace {
+
+namespace de = kudu_detune_est;
+using cplx = std::complex<double>;
+
+constexpr int kDataW = 18;
+constexpr int kStateW = 32;
+constexpr int kNumCh = kudu_vsum::kNumCh;
+constexpr int kDiv = 128;                          // SAMPLE_DIV of the build (test.mk)
+constexpr int kAdcDelay = kudu_vsum::kLatency;     // kudu_llrf takes the sum in the cycle it appears
+constexpr int kMaxStrobeToDac = 32;
+constexpr int kPdDepth = 256;
+constexpr int kOrder = 2;                          // kudu_lsq POLY_ORDER of the build
+constexpr uint32_t kStartDelay = 3;
+constexpr int kTrigHighCycles = 6;
+// trig_i high at the edge of cycle p: the two-flop synchronizer shows the edge in p + 2, and
+// busy_o rises the cycle after the accepted trigger (kudu_llrf specification, 8.1).
+constexpr uint64_t kBoundaryAfterTrig = 3;
+constexpr uint64_t kMemBytes = 4ull << 20;
+constexpr double kFullScale = 131072.0;            // 2^(N-1)
+constexpr int kProbeFrac = 16;                     // probe gain, Q2.16 in 20 bits
+constexpr double kTwoPi = 6.283185307179586;
+constexpr double kT = 1e-6;                        // figures in Hz are quoted at one sample per us
+constexpr uint32_t kRdCache = 0x3, kRdProt = 0x2, kWrCache = 0x3, kWrProt = 0x2;
+
+// Status flags (kudu_llrf specification, 5.4).
+constexpr uint32_t kFlagDone = 1u << 0;
+constexpr uint32_t kFlagAborted = 1u << 2;
+constexpr uint32_t kFlagInterlock = 1u << 13;
+constexpr uint32_t kFlagTrigIgnored = 1u << 14;
+constexpr uint32_t kFlagSaturated = 1u << 15;
+constexpr uint32_t kFlagEmuStateSat = 1u << 16;
+constexpr uint32_t kFlagEmuOutSat = 1u << 17;
+
+// The cavity: TESLA's half bandwidth (2 pi 217 Hz at 1 us per sample), exact pole, coupling F.
+constexpr int64_t kWHalfT = 23423913;  // E format
+const cplx kCavityF = std::polar(5.0e-3, 0.2);
+constexpr double kTargetField = 0.85;   // flattop field, full-scale units
+constexpr double kLoopGain = 4.0;       // kudu_llrf GAIN table, real
+constexpr uint32_t kLsqRows = 1500;     // kudu_lsq's judged decay window: its specification's 1,500 rows
+
+// Saleh's two-parameter model of a saturating amplifier (A. A. M. Saleh, "Frequency-independent
+// and frequency-dependent nonlinear models of TWT amplifiers", 1981), that paper's TWT fit:
+// A(r) = aa r / (1 + ba r^2), Phi(r) = ap r^2 / (1 + bp r^2).
+constexpr double kSalehAlphaA = 2.1587;
+constexpr double kSalehBetaA = 1.1517;
+constexpr double kSalehAlphaP = 4.0033;
+constexpr double kSalehBetaP = 9.1040;
+
+int64_t sext(uint64_t raw, int width) { return kudu::sign_extend(raw, width); }
+
+int64_t clamp_bits(double value, int width) {
+  const double hi = std::ldexp(1.0, width - 1) - 1;
+  const double lo = -std::ldexp(1.0, width - 1);
+  return static_cast<int64_t>(std::max(lo, std::min(hi, std::floor(value + 0.5))));
+}
+int64_t q_data(double value) { return clamp_bits(value * kFullScale, kDataW); }
+int64_t q_cal(double value) { return clamp_bits(value * std::ldexp(1.0, kDataW - 3), kDataW); }
+int64_t q_gain(double value) { return clamp_bits(value * std::ldexp(1.0, kDataW - 9), kDataW); }
+int64_t e_fmt(double value) { return clamp_bits(value * std::ldexp(1.0, 34), 32); }
+Cplx c_data(cplx value) { return {q_data(value.real()), q_data(value.imag())}; }
+Cplx c_efmt(cplx value) { return {e_fmt(value.real()), e_fmt(value.imag())}; }
+double e_val(int64_t code) { return std::ldexp(static_cast<double>(code), -34); }
+cplx to_c(const Cplx& value, double scale) {
+  return cplx(static_cast<double>(value.re) * scale, static_cast<double>(value.im) * scale);
+}
+uint64_t limit_sq(double amplitude) {  // a Q1.17 amplitude as a squared limit, LSB 2^-34
+  const uint64_t code = static_cast<uint64_t>(std::llround(amplitude * kFullScale));
+  return code * code;
+}
+std::string cstr(const Cplx& value) {
+  return "(" + std::to_string(value.re) + ", " + std::to_string(value.im) + ")";
+}
+
+// ---------------------------------------------------------------------------
+// Klystron and its inverse table
+// ---------------------------------------------------------------------------
+double saleh_amplitude(double amp) { return kSalehAlphaA * amp / (1.0 + kSalehBetaA * amp * amp); }
+double saleh_phase(double amp) { return kSalehAlphaP * amp * amp / (1.0 + kSalehBetaP * amp * amp); }
+
+// Drive code in, output code out (Q1.17 both), rounded and clipped.
+Cplx klystron(const Cplx& drive) {
+  const cplx input = to_c(drive, 1.0 / kFullScale);
+  const double amp = std::abs(input);
+  if (amp == 0.0) return Cplx{};
+  const cplx out = std::polar(saleh_amplitude(amp), std::arg(input) + saleh_phase(amp));
+  return Cplx{clamp_bits(out.real() * kFullScale, kDataW), clamp_bits(out.imag() * kFullScale, kDataW)};
+}
+
+// The inverse table over |u|^2 for a linear chain of gain `gain`: P = r'/r e^(-i Phi(r'))
+// with A(r') = gain r up to the klystron's saturation, r' held at saturation beyond it.
+std::vector<kudu_pd::Pair> inverse_table(double gain) {
+  const double r_sat = 1.0 / std::sqrt(kSalehBetaA);
+  const double a_max = saleh_amplitude(r_sat);
+  std::vector<kudu_pd::Pair> table(kPdDepth);
+  for (int j = 0; j < kPdDepth; ++j) {
+    cplx corr;
+    if (j == 0) {
+      corr = gain / kSalehAlphaA;  // the small-signal limit
+    } else {
+      const double amp = std::sqrt(static_cast<double>(j) / kPdDepth);
+      const double target = gain * amp;
+      double r_in = r_sat;
+      if (target < a_max) {
+        const double disc = kSalehAlphaA * kSalehAlphaA - 4.0 * kSalehBetaA * target * target;
+        r_in = (kSalehAlphaA - std::sqrt(disc)) / (2.0 * kSalehBetaA * target);
+      }
+      corr = std::polar(r_in / amp, -saleh_phase(r_in));
+    }
+    const double one = std::ldexp(1.0, kDataW - 3);
+    table[j] = {clamp_bits(corr.real() * one, kDataW), clamp_bits(corr.imag() * one, kDataW)};
+  }
+  return table;
+}
+
+// ---------------------------------------------------------------------------
+// Probes and their calibration
+// ---------------------------------------------------------------------------
+struct Probe {
+  int64_t gain_re = 0, gain_im = 0;  // Q2.16
+  int64_t off_re = 0, off_im = 0;    // Q1.17
+  cplx gain() const { return cplx(std::ldexp(static_cast<double>(gain_re), -kProbeFrac),
+                                  std::ldexp(static_cast<double>(gain_im), -kProbeFrac)); }
+};
+
+// The probes' IF samples of one tick from the cavity field v (Q1.17): p = G v + o, up-converted.
+void make_probes(const Probe probes[kNumCh], const Cplx& field, int phase, int64_t out[kNumCh]) {
+  for (int c = 0; c < kNumCh; ++c) {
+    const __int128 re = static_cast<__int128>(probes[c].gain_re) * field.re -
+                        static_cast<__int128>(probes[c].gain_im) * field.im;
+    const __int128 im = static_cast<__int128>(probes[c].gain_re) * field.im +
+                        static_cast<__int128>(probes[c].gain_im) * field.re;
+    const int64_t p_re =
+        kudu_vsum::sat_to(kudu_vsum::round_half_up(re, kProbeFrac) + probes[c].off_re, kDataW, nullptr);
+    const int64_t p_im =
+        kudu_vsum::sat_to(kudu_vsum::round_half_up(im, kProbeFrac) + probes[c].off_im, kDataW, nullptr);
+    out[c] = kudu_vsum::upconvert(p_re, p_im, phase, kDataW);
+  }
+}
+
+// K_c = 1 / (n G_c) for the enabled channels, B = -sum K_c o_c (with the quantized K).
+kudu_vsum::Set calibration(const Probe probes[kNumCh], uint32_t ch_en) {
+  kudu_vsum::Set set;
+  set.ch_en = ch_en;
+  int enabled = 0;
+  for (int c = 0; c < kNumCh; ++c) enabled += (ch_en >> c) & 1u;
+  cplx offset(0.0, 0.0);
+  for (int c = 0; c < kNumCh; ++c) {
+    const cplx coef = 1.0 / (probes[c].gain() * static_cast<double>(std::max(enabled, 1)));
+    set.coef[c].re = clamp_bits(std::ldexp(coef.real(), kudu_vsum::kCoefFrac), kudu_vsum::kCoefW);
+    set.coef[c].im = clamp_bits(std::ldexp(coef.imag(), kudu_vsum::kCoefFrac), kudu_vsum::kCoefW);
+    if ((ch_en >> c) & 1u) {
+      const cplx quant(std::ldexp(static_cast<double>(set.coef[c].re), -kudu_vsum::kCoefFrac),
+                       std::ldexp(static_cast<double>(set.coef[c].im), -kudu_vsum::kCoefFrac));
+      offset += quant * cplx(static_cast<double>(probes[c].off_re), static_cast<double>(probes[c].off_im));
+    }
+  }
+  set.offset_re = clamp_bits(-offset.real(), kudu_vsum::kOffW);
+  set.offset_im = clamp_bits(-offset.imag(), kudu_vsum::kOffW);
+  return set;
+}
+
+// What the probe chain does to the field the detectors see, for the accuracy bounds (derived
+// here; the estimators' specifications assume a field rounded once, to +-1/2 LSB a component):
+// - e_lsb bounds |v - v_exact| on the monitor: the cavity output's rounding through the
+//   calibrated probes (sqrt 2 sum |K_c G_c|), each probe's rounding (sum |K_c|), the sum's
+//   rounding and the offset residual (1/sqrt 2 each);
+// - kappa = sum K_c G_c and rho = sum K_c conj(G_c): the sum detects each probe's IF with a
+//   two-sample detector before calibrating, so the detector's alternating term (kudu_detune_est
+//   specification, 11.1) reaches kudu_llrf scaled by mix_factor(E) relative to one detector.
+struct ChainFigures {
+  double e_lsb = 0.0;
+  cplx kappa, rho;
+  double mix_factor(cplx pole) const {
+    const cplx num = (rho * (std::conj(pole) - 1.0) + std::conj(kappa) * (std::conj(pole) + 1.0)) /
+                     (2.0 * std::conj(pole));
+    const cplx den = (kappa * (pole + 1.0) + std::conj(rho) * (pole - 1.0)) / (2.0 * pole);
+    return std::max(1.0, std::abs(num / den));
+  }
+};
+ChainFigures chain_figures(const Probe probes[kNumCh], const kudu_vsum::Set& set) {
+  ChainFigures fig;
+  double sum_k = 0.0, sum_kg = 0.0;
+  for (int c = 0; c < kNumCh; ++c) {
+    if (((set.ch_en >> c) & 1u) == 0) continue;
+    const cplx coef(std::ldexp(static_cast<double>(set.coef[c].re), -kudu_vsum::kCoefFrac),
+                    std::ldexp(static_cast<double>(set.coef[c].im), -kudu_vsum::kCoefFrac));
+    const cplx probe_gain = probes[c].gain();
+    sum_k += std::abs(coef);
+    sum_kg += std::abs(coef * probe_gain);
+    fig.kappa += coef * probe_gain;
+    fig.rho += coef * std::conj(probe_gain);
+  }
+  fig.e_lsb = sum_k + std::sqrt(2.0) * sum_kg + 2.0 * std::sqrt(0.5);
+  return fig;
+}
+
+// ---------------------------------------------------------------------------
+// Least squares on kudu_lsq's record (its specification, 5.1) in long double
+// ---------------------------------------------------------------------------
+bool solve_scaled(std::vector<std::vector<long double>> matrix, std::vector<long double> rhs,
+                  std::vector<long double>* solution) {
+  const size_t size = rhs.size();
+  std::vector<long double> scale(size);
+  for (size_t i = 0; i < size; ++i) {
+    if (!(matrix[i][i] > 0)) return false;
+    scale[i] = 1.0L / std::sqrt(matrix[i][i]);
+  }
+  for (size_t i = 0; i < size; ++i) {
+    rhs[i] *= scale[i];
+    for (size_t j = 0; j < size; ++j) matrix[i][j] *= scale[i] * scale[j];
+  }
+  for (size_t col = 0; col < size; ++col) {
+    size_t pivot = col;
+    for (size_t row = col + 1; row < size; ++row) {
+      if (std::fabs(matrix[row][col]) > std::fabs(matrix[pivot][col])) pivot = row;
+    }
+    if (std::fabs(matrix[pivot][col]) < 1e-30L) return false;
+    std::swap(matrix[pivot], matrix[col]);
+    std::swap(rhs[pivot], rhs[col]);
+    for (size_t row = col + 1; row < size; ++row) {
+      const long double factor = matrix[row][col] / matrix[col][col];
+      for (size_t k = col; k < size; ++k) matrix[row][k] -= factor * matrix[col][k];
+      rhs[row] -= factor * rhs[col];
+    }
+  }
+  solution->assign(size, 0.0L);
+  for (size_t i = size; i-- > 0;) {
+    long double sum = rhs[i];
+    for (size_t k = i + 1; k < size; ++k) sum -= matrix[i][k] * (*solution)[k];
+    (*solution)[i] = sum / matrix[i][i];
+  }
+  for (size_t i = 0; i < size; ++i) (*solution)[i] *= scale[i];
+  return true;
+}
+
+struct LsqFit {
+  bool ok = false;
+  double w_half_t = 0.0;        // -ln |E| at the range's middle row
+  double dw_worst_err = 0.0;    // worst row |arg E_n - programmed|, rad
+  int worst_row = -1;
+  cplx f;                       // with_drive only
+};
+
+// Unknowns [a, c_0 .. c_L] (and F_r, F_i with the drive): E_n = a + i sum c_j b_j(n).
+LsqFit lsq_fit(const kudu_lsq::Record& rec, bool with_drive, double dw_programmed) {
+  LsqFit fit;
+  const int order = kOrder;
+  const int unknowns = with_drive ? order + 4 : order + 2;
+  const int col_a = 0, col_c = 1, col_fr = order + 2, col_fi = order + 3;
+  std::vector<std::vector<long double>> ztz(unknowns, std::vector<long double>(unknowns, 0.0L));
+  std::vector<long double> ztv(unknowns, 0.0L);
+  auto put = [&](int i, int j, __int128 value) {
+    if (i >= unknowns || j >= unknowns) return;
+    ztz[i][j] = ztz[j][i] = static_cast<long double>(value);
+  };
+  put(col_a, col_a, rec.zz_p[0]);
+  put(col_a, col_fr, rec.zz_q[0]);
+  put(col_a, col_fi, -rec.zz_r[0]);
+  for (int j = 0; j <= order; ++j) {
+    put(col_c, col_c + j, rec.zz_p[j]);
+    put(col_c + j, col_fr, rec.zz_r[j]);
+    put(col_c + j, col_fi, rec.zz_q[j]);
+    ztv[col_c + j] = static_cast<long double>(rec.zv_x[j]);
+  }
+  for (int i = 1; i <= order; ++i) {
+    for (int j = i; j <= order; ++j) put(col_c + i, col_c + j, rec.zz_pp[kudu_lsq::pair_index(i, j)]);
+  }
+  put(col_fr, col_fr, rec.zz_u);
+  put(col_fi, col_fi, rec.zz_u);
+  ztv[col_a] = static_cast<long double>(rec.zv_s);
+  if (with_drive) {
+    ztv[col_fr] = static_cast<long double>(rec.zv_g);
+    ztv[col_fi] = static_cast<long double>(rec.zv_h);
+  }
+  std::vector<long double> unknown;
+  if (rec.rows < unknowns || !solve_scaled(ztz, ztv, &unknown)) return fit;
+  fit.ok = true;
+  auto pole_at = [&](int n) {
+    int64_t base[kudu_lsq::kMaxOrder + 1] = {};
+    bool clip = false;
+    kudu_lsq::base_functions(n, rec.base_shift, order, base, &clip);
+    long double detune = 0.0L;
+    for (int j = 0; j <= order; ++j) detune += unknown[col_c + j] * static_cast<long double>(base[j]);
+    return cplx(static_cast<double>(unknown[col_a]), static_cast<double>(detune));
+  };
+  fit.w_half_t = -std::log(std::abs(pole_at(rec.rows / 2)));
+  for (int n = 0; n < rec.rows; ++n) {
+    const double err = std::fabs(std::arg(pole_at(n)) - dw_programmed);
+    if (err > fit.dw_worst_err) {
+      fit.dw_worst_err = err;
+      fit.worst_row = rec.first_index + n;
+    }
+  }
+  if (with_drive) fit.f = cplx(static_cast<double>(unknown[col_fr]), static_cast<double>(unknown[col_fi]));
+  return fit;
+}
+
+// ---------------------------------------------------------------------------
+// Pulses
+// ---------------------------------------------------------------------------
+struct PulsePlan {
+  std::string name;
+  Descriptor desc;
+  std::vector<TableEntry> tables;
+  uint64_t addr = 0;            // descriptor address
+  uint64_t status_base = 0;
+  bool expect_trip = false;
+  bool cut_by_reset = false;    // reset in operation mid-pulse: no status, nothing judged
+  int64_t cavity_dw = 0;        // the cavity's detuning during this pulse, E format
+  double chain_gain = 0.0;      // predistorter and klystron, linear, the table this pulse runs
+  kudu_vsum::Set vsum_set;
+  kudu_lsq::Cfg lsq;
+  de::Cfg de_cfg;
+  kudu_il::Cfg il;
+  ChainFigures chain;
+  int ignored_trigs = 0;        // triggers sent during the pulse
+  int pulse_count = 0;          // expected status pulse_count
+  // Run time, RTL side.
+  uint64_t trig_cycle = 0, boundary_cycle = 0;
+  bool started = false, ended = false;
+  std::map<uint32_t, uint64_t> rtl_mon_cycle;
+  bool rtl_trip_seen = false, rtl_zero_seen = false;
+  uint64_t rtl_trip_cycle = 0, rtl_offending_c0 = 0, rtl_zero_cycle = 0;
+  uint32_t rtl_abort_index = 0, rtl_flags = 0;
+  // Run time, model chain.
+  bool first_seen = false;
+  uint64_t first_tick_cycle = 0;
+  std::vector<bool> cap_have;
+  std::vector<Cplx> cap_u, cap_v;
+  std::map<uint32_t, uint64_t> model_mon_cycle;
+  bool predicted_abort = false;
+  int predicted_index = -1;
+  uint64_t predicted_pin_cycle = 0, predicted_zero_cycle = 0, model_offending_c0 = 0;
+  int model_cause = 0;
+  uint32_t model_trip_index = 0;
+  std::vector<de::Est> decay_est;
+  bool have_de_record = false;
+  de::Record de_record;
+  bool have_lsq_record = false;
+  kudu_lsq::Record lsq_record;
+};
+
+struct VsumDue {
+  uint64_t cycle = 0;
+  long tick = 0;
+  kudu_vsum::Sample sample;
+  bool sat = false;
+  int sat_count = 0;
+  kudu_vsum::Set active;
+};
+
+struct LlrfDue {
+  uint64_t cycle = 0;   // DAC update (or monitor valid) cycle
+  uint64_t strobe = 0;
+  long tick = 0;
+  kudu::TickOut out;
+};
+
+struct EstDue {
+  uint64_t cycle = 0;
+  de::Est est;
+};
+
+struct RecDue {
+  uint64_t cycle = 0;
+  de::Record rec;
+};
+
+struct PdWrite {
+  bool commit = false;
+  int addr = 0;
+  uint64_t data = 0;
+};
+
+class Bench {
+ public:
+  Bench(VerilatedContext* ctx, uint32_t seed)
+      : ctx_(ctx),
+        top(new Vkudu_tb_system{ctx}),
+        mem(kMemBytes, seed * 7919u + 11u, 8),
+        host(mem, seed * 104729u + 3u),
+        llrf_model(kudu::Config{kDataW, kStateW}),
+        vsum_model(kDataW),
+        pd_model(kudu_pd::Params{kDataW, kPdDepth}),
+        lsq_model(kOrder),
+        de_model(4096),
+        cavity_rtl(kudu::Config{kDataW, kStateW}),
+        cavity_model(kudu::Config{kDataW, kStateW}),
+        rng(seed) {}
+
+  void error(const std::string& what) {
+    ++errors;
+    if (errors <= 30) std::printf("ERROR cycle %llu: %s\n", static_cast<unsigned long long>(cycle), what.c_str());
+  }
+
+  // One clock cycle: inputs, AXI slave, observation and both chains, rising edge.
+  void step() {
+    if (cycle >= watchdog_limit) {
+      error("watchdog: the run passed its budget of " + std::to_string(watchdog_limit) + " cycles");
+      throw std::runtime_error("watchdog");
+    }
+    if (trig && cycle >= trig_off_at) trig = false;
+    irq_ack = ack_pending && cycle == ack_at;
+    if (irq_ack) ack_pending = false;
+    pd_in_ = PdWrite{};
+    pd_wr_valid_ = false;
+    if (!pd_queue_.empty()) {
+      pd_in_ = pd_queue_.front();
+      pd_wr_valid_ = !pd_in_.commit;
+      pd_queue_.pop_front();
+    }
+    host.tick(cycle);
+    const AxiSlaveOut& slave = mem.drive(cycle);
+    apply_inputs(slave);
+    top->clk_i = 0;
+    top->eval();
+    mem.observe(cycle, read_master(), !rst_n);
+    if (rst_n) monitor();
+    top->clk_i = 1;
+    top->eval();
+    ctx_->timeInc(1);
+    ++cycle;
+    if (ctx_->gotError() || ctx_->gotFinish()) {
+      error("RTL assertion failed or $stop/$finish reached (see above)");
+      throw std::runtime_error("RTL assertion");
+    }
+  }
+
+  void run(uint64_t cycles) {
+    for (uint64_t count = 0; count < cycles; ++count) step();
+  }
+
+  void reset() {
+    rst_n = false;
+    run(5);
+    mem.reset();
+    llrf_model.reset();
+    vsum_model.reset();
+    pd_model.reset();
+    lsq_model.reset();
+    il_model.reset();
+    de_model.reset();
+    de_model.load_active(de_shadow);  // kudu_detune_est loads cfg_i in the first cycle after reset
+    rst_n = true;
+    reset_release = cycle;
+    run(3ull * kDiv);
+  }
+
+  // rst_ni in the middle of a pulse: every block and its model back to reset together, the AXI
+  // memory side with them; the cavity, outside the chip, rings on. The pulse gives no status.
+  void reset_in_operation(PulsePlan& plan) {
+    plan.cut_by_reset = true;
+    plan.ended = true;
+    running = nullptr;
+    model_pulse = nullptr;
+    lsq_owner = nullptr;
+    model_boundary_cycle = ~0ull;
+    busy_prev = irq_prev = ack_pending = false;
+    accepted = 0;
+    seen_strobe = false;
+    rtl_ticks = model_ticks = 0;  // the IF phase counters restart with the reset
+    load_countdown = 0;
+    delay_loaded = false;
+    prev_if_out = 0;
+    model_index = -1;
+    vsum_q.clear();
+    dac_q.clear();
+    mon_q.clear();
+    est_q.clear();
+    rec_q.clear();
+    model_dac = Cplx{};
+    model_zero_at = ~0ull;
+    prev_model_trip = prev_rtl_trip = false;
+    std::fill(std::begin(lsq_model_words), std::end(lsq_model_words), 0u);
+    std::fill(std::begin(de_model_words), std::end(de_model_words), 0u);
+    reset();
+  }
+
+  // Runs until the model chain's pulse reaches a sample index.
+  void run_to_index(int index) {
+    const uint64_t stop = cycle + (kStartDelay + index + 4ull) * kDiv;
+    while (model_index < index) {
+      if (cycle >= stop) throw std::runtime_error("the pulse never reached sample " + std::to_string(index));
+      step();
+    }
+  }
+
+  // Queues a table for the predistorter's shadow bank, one entry a cycle, then the commit.
+  void write_pd_table(const std::vector<kudu_pd::Pair>& table) {
+    for (int j = 0; j < kPdDepth; ++j) {
+      PdWrite write;
+      write.addr = j;
+      write.data = kudu_pd::pack_entry(table[j], kDataW);
+      pd_queue_.push_back(write);
+    }
+    PdWrite commit;
+    commit.commit = true;
+    pd_queue_.push_back(commit);
+  }
+
+  // Mid-sample, at the tick phase that gives sample 0 IF phase 0 (the set point tables
+  // assume it); the model chain arms the pulse and its boundary here.
+  void trigger(PulsePlan& plan) {
+    const uint64_t stop = cycle + 12ull * kDiv;
+    while (!(seen_strobe && cycle == last_strobe + kDiv / 2 &&
+             (model_ticks + static_cast<long>(kStartDelay) - 1) % 4 == 0)) {
+      if (cycle >= stop) throw std::runtime_error("no strobe");
+      step();
+    }
+    if (host.rewrite_busy()) error(plan.name + ": the descriptor rewrite had not landed by the trigger");
+    if (!pd_queue_.empty()) error(plan.name + ": the predistorter table had not been written by the trigger");
+    mem.set_attrs(kRdCache, kRdProt, kWrCache, kWrProt);
+    cfg_desc_addr = static_cast<uint32_t>(plan.addr);
+    plan.trig_cycle = cycle;
+    plan.boundary_cycle = cycle + kBoundaryAfterTrig;
+    plan.pulse_count = ++accepted;
+    trig = true;
+    trig_off_at = cycle + kTrigHighCycles;
+    running = &plan;
+    model_pulse = &plan;
+    model_boundary_cycle = plan.boundary_cycle;
+    // The cavity's tuner moved between the pulses: both cavities from the next tick on.
+    cavity_ab = kudu::pole(kWHalfT, plan.cavity_dw);
+    load_countdown = static_cast<int>(kStartDelay);
+    plan.cap_have.assign(plan.desc.n_all(), false);
+    plan.cap_u.assign(plan.desc.n_all(), Cplx{});
+    plan.cap_v.assign(plan.desc.n_all(), Cplx{});
+    llrf_model.arm_pulse(plan.desc, plan.tables, static_cast<int>(kStartDelay));
+  }
+
+  // A trigger during a pulse: kudu_llrf ignores and counts it.
+  void ignored_trigger(PulsePlan& plan) {
+    trig = true;
+    trig_off_at = cycle + kTrigHighCycles;
+    ++plan.ignored_trigs;
+  }
+
+  void wait_end(PulsePlan& plan, const std::function<void()>& during = {}) {
+    const uint64_t stop = cycle + (kStartDelay + plan.desc.n_all() + 40ull) * kDiv;
+    while (!plan.ended) {
+      if (cycle >= stop) throw std::runtime_error(plan.name + " did not end");
+      if (during) during();
+      step();
+    }
+    run(de::kDoneLatency + 3ull * kDiv);  // the last estimates, records and monitors come in
+  }
+
+  // ---------------------------------------------------------------------------
+  // Descriptor and tables of one pulse
+  // ---------------------------------------------------------------------------
+  // FF: a constant drive in fill that brings the cavity to `target` at the fill's end, the
+  // drive that holds it in flattop, both through the chain's linear gain. SP: the field the
+  // ideal linear chain gives at the monitor (with the detector's pairing, sample 0 at IF
+  // phase 0). GAIN real.
+  void make_pulse(PulsePlan& plan, cplx target, uint32_t fill, uint32_t flat, uint32_t decay) {
+    const uint32_t n_tab = fill + flat;
+    const uint32_t n_all = n_tab + decay;
+    const uint64_t cap_bytes = 8ull * (n_all + 8);
+    const uint64_t ucap = host.alloc(cap_bytes, 64);
+    const uint64_t vcap = host.alloc(cap_bytes, 64);
+    plan.status_base = host.alloc(32, 32);
+    mem.allow_writes(ucap, ucap + cap_bytes);
+    mem.allow_writes(vcap, vcap + cap_bytes);
+    mem.allow_writes(plan.status_base, plan.status_base + 32);
+    host.fill_canary(ucap, n_all + 8);
+    host.fill_canary(vcap, n_all + 8);
+    host.fill_canary(plan.status_base, Host::kStatusWords);
+
+    const cplx pole = std::exp(cplx(-e_val(kWHalfT), e_val(plan.cavity_dw)));
+    const cplx f_coef = to_c(c_efmt(kCavityF), std::ldexp(1.0, -34));
+    const cplx drive_fill = target * (1.0 - pole) / (f_coef * (1.0 - std::pow(pole, static_cast<double>(fill))));
+    const cplx drive_flat = target * (1.0 - pole) / f_coef;
+    std::vector<Cplx> sp, gain_tab, ff;
+    cplx field = 0.0, field_prev = 0.0, drive_prev = 0.0;
+    for (uint32_t k = 0; k < n_tab; ++k) {
+      const Cplx ff_code = c_data((k < fill ? drive_fill : drive_flat) / plan.chain_gain);
+      field_prev = field;
+      field = pole * field + f_coef * drive_prev;
+      const cplx monitor = (k % 2 == 0) ? cplx(field.real(), field_prev.imag()) : cplx(field_prev.real(), field.imag());
+      sp.push_back(c_data(monitor));
+      ff.push_back(ff_code);
+      gain_tab.push_back({q_gain(kLoopGain), 0});
+      drive_prev = to_c(ff_code, plan.chain_gain / kFullScale);
+    }
+    const uint64_t bytes = 8ull * n_tab;
+    const uint64_t sp_base = host.alloc(bytes, 8);
+    const uint64_t gain_base = host.alloc(bytes, 8);
+    const uint64_t ff_base = host.alloc(bytes, 8);
+    host.write_table(sp_base, sp);
+    host.write_table(gain_base, gain_tab);
+    host.write_table(ff_base, ff);
+
+    Descriptor& desc = plan.desc;
+    desc.tag = host.new_tag();
+    desc.fb_en = true;
+    desc.ff_en = true;
+    desc.cap_en = true;
+    desc.det_emu = false;    // the detector takes the ADC pin: the vector sum
+    desc.emu_ext = false;    // the built-in emulator runs beside, on the DAC value
+    desc.pole_exact = true;  // the built-in emulator as a twin of the cavity
+    desc.fill_len = fill;
+    desc.flat_len = flat;
+    desc.decay_len = decay;
+    desc.sp_base = static_cast<uint32_t>(sp_base);
+    desc.gain_base = static_cast<uint32_t>(gain_base);
+    desc.ff_base = static_cast<uint32_t>(ff_base);
+    desc.ucap_base = static_cast<uint32_t>(ucap);
+    desc.vcap_base = static_cast<uint32_t>(vcap);
+    desc.status_base = static_cast<uint32_t>(plan.status_base);
+    desc.c = {q_cal(1.0), 0};  // the sum is calibrated already
+    desc.d = {q_cal(1.0), 0};
+    desc.u0 = {0, 0};
+    desc.f = c_efmt(kCavityF);
+    desc.w_half_t = kWHalfT;
+    desc.detune_start = plan.cavity_dw;
+    desc.fill_slope = 0;
+    desc.flat_slope = 0;
+    plan.tables = host.read_tables(desc);
+    plan.chain = chain_figures(probes, plan.vsum_set);
+  }
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  VerilatedContext* ctx_;
+  std::unique_ptr<Vkudu_tb_system> top;
+  AxiMem mem;
+  Host host;
+  kudu::Model llrf_model;
+  kudu_vsum::Model vsum_model;
+  kudu_pd::Predistort pd_model;
+  kudu_lsq::Model lsq_model;
+  kudu_il::Interlock il_model;
+  de::Model de_model;
+  kudu::Emulator cavity_rtl, cavity_model;
+  kudu::PoleCoef cavity_ab;
+  Probe probes[kNumCh];
+  std::mt19937 rng;
+
+  // Shadow settings (host inputs, the same for both chains).
+  kudu_vsum::Set vsum_shadow;
+  kudu_lsq::Cfg lsq_shadow;
+  de::Cfg de_shadow;
+  kudu_il::Cfg il_shadow;
+  bool pd_bypass = false;
+
+  uint64_t cycle = 0;
+  uint64_t watchdog_limit = 2000000;
+  bool rst_n = false;
+  uint64_t reset_release = 0;
+  bool trig = false;
+  uint64_t trig_off_at = 0;
+  bool irq_ack = false, ack_pending = false, irq_prev = false;
+  uint64_t ack_at = 0;
+  uint32_t cfg_desc_addr = 0;
+  int accepted = 0;
+  int irqs = 0;
+  PulsePlan* running = nullptr;      // RTL side: from the trigger to busy_o falling
+  PulsePlan* model_pulse = nullptr;  // model chain: from the trigger on
+  uint64_t model_boundary_cycle = ~0ull;
+  bool busy_prev = false;
+
+  bool seen_strobe = false;
+  uint64_t last_strobe = 0;
+  long rtl_ticks = 0, model_ticks = 0;
+  int64_t ch_data[kNumCh] = {};
+  int load_countdown = 0;
+  bool delay_loaded = false;
+  int64_t prev_if_out = 0;
+  int model_index = -1;  // the model's last sample index (-1 between pulses)
+
+  std::deque<VsumDue> vsum_q;
+  std::deque<LlrfDue> dac_q;
+  std::deque<LlrfDue> mon_q;
+  std::deque<EstDue> est_q;
+  std::deque<RecDue> rec_q;
+  std::deque<PdWrite> pd_queue_;
+  PdWrite pd_in_;
+  bool pd_wr_valid_ = false;
+
+  // The model chain's pins.
+  Cplx model_dac;
+  bool model_update = false;
+  uint64_t model_zero_at = ~0ull;
+  bool model_mon_valid = false;
+  kudu::TickOut model_mon;
+  bool prev_model_trip = false, prev_rtl_trip = false;
+  uint32_t lsq_model_words[kudu_lsq::kRecordWords] = {};
+  uint32_t de_model_words[de::kResWords] = {};
+  PulsePlan* lsq_owner = nullptr;
+  uint64_t last_rtl_update = 0;
+
+  // Figures.
+  int errors = 0;
+  long probe_checked = 0, vsum_checked = 0, dac_checked = 0, pin_cycles = 0, mon_checked = 0;
+  long pd_checked = 0, pd_cycles = 0, il_samples = 0, il_cycles = 0, lsq_cycles = 0, lsq_records = 0;
+  long de_checked = 0, de_records = 0, status_checked = 0, capture_words = 0, boundaries = 0;
+  int strobe_to_dac_min = 1 << 30, strobe_to_dac_max = -1;
+  int strobe_to_if_min = 1 << 30, strobe_to_if_max = -1;
+  int pd_lat_min = 1 << 30, pd_lat_max = -1;
+
+ private:
+  void apply_inputs(const AxiSlaveOut& slave) {
+    top->rst_ni = rst_n;
+    top->cfg_enable_i = 1;
+    top->cfg_irq_en_i = 1;
+    top->cfg_desc_addr_i = cfg_desc_addr;
+    top->cfg_start_delay_i = kStartDelay;
+    top->cfg_rd_cache_i = kRdCache;
+    top->cfg_rd_prot_i = kRdProt;
+    top->cfg_wr_cache_i = kWrCache;
+    top->cfg_wr_prot_i = kWrProt;
+    top->cfg_adc_delay_i = kAdcDelay;
+    top->trig_i = trig;
+    top->irq_ack_i = irq_ack;
+    uint32_t vsum_words[kudu_vsum::kCfgWords];
+    kudu_vsum::pack_cfg(vsum_shadow, vsum_words);
+    for (int word = 0; word < kudu_vsum::kCfgWords; ++word) top->vsum_cfg_i[word] = vsum_words[word];
+    top->vsum_sat_clear_i = 0;
+    drive_channels();
+    top->pd_bypass_i = pd_bypass;
+    top->pd_wr_valid_i = pd_wr_valid_;
+    top->pd_wr_addr_i = static_cast<uint32_t>(pd_in_.addr);
+    top->pd_wr_data_i = pd_in_.data;
+    top->pd_commit_i = pd_in_.commit;
+    top->lsq_cfg_i = kudu_lsq::pack_cfg(lsq_shadow);
+    uint32_t de_words[de::kCfgWords];
+    de::pack_cfg(de_shadow, de_words);
+    for (int word = 0; word < de::kCfgWords; ++word) top->de_cfg_i[word] = de_words[word];
+    uint32_t il_words[kudu_il::kCfgWords];
+    kudu_il::pack_cfg(il_shadow, il_words);
+    for (int word = 0; word < kudu_il::kCfgWords; ++word) top->il_cfg_i[word] = il_words[word];
+    top->il_clear_i = 0;
+    top->aw_ready_i = slave.aw_ready;
+    top->w_ready_i = slave.w_ready;
+    top->b_valid_i = slave.b_valid;
+    top->b_id_i = slave.b_id;
+    top->b_resp_i = slave.b_resp;
+    top->ar_ready_i = slave.ar_ready;
+    top->r_valid_i = slave.r_valid;
+    top->r_id_i = slave.r_id;
+    top->r_data_i = slave.r_data;
+    top->r_resp_i = slave.r_resp;
+    top->r_last_i = slave.r_last;
+  }
+
+  void drive_channels() {
+    uint32_t words[5] = {0, 0, 0, 0, 0};
+    for (int c = 0; c < kNumCh; ++c) {
+      const uint64_t raw = static_cast<uint64_t>(ch_data[c]) & ((1u << kDataW) - 1);
+      for (int bit = 0; bit < kDataW; ++bit) {
+        const int pos = c * kDataW + bit;
+        if ((raw >> bit) & 1u) words[pos / 32] |= 1u << (pos % 32);
+      }
+    }
+    for (int word = 0; word < 5; ++word) top->ch_data_i[word] = words[word];
+  }
+
+  AxiMasterOut read_master() const {
+    AxiMasterOut master;
+    master.aw_valid = top->aw_valid_o;
+    master.aw_id = top->aw_id_o;
+    master.aw_addr = top->aw_addr_o;
+    master.aw_len = top->aw_len_o;
+    master.aw_size = top->aw_size_o;
+    master.aw_burst = top->aw_burst_o;
+    master.aw_lock = top->aw_lock_o;
+    master.aw_cache = top->aw_cache_o;
+    master.aw_prot = top->aw_prot_o;
+    master.aw_qos = top->aw_qos_o;
+    master.w_valid = top->w_valid_o;
+    master.w_data = top->w_data_o;
+    master.w_strb = top->w_strb_o;
+    master.w_last = top->w_last_o;
+    master.b_ready = top->b_ready_o;
+    master.ar_valid = top->ar_valid_o;
+    master.ar_id = top->ar_id_o;
+    master.ar_addr = top->ar_addr_o;
+    master.ar_len = top->ar_len_o;
+    master.ar_size = top->ar_size_o;
+    master.ar_burst = top->ar_burst_o;
+    master.ar_lock = top->ar_lock_o;
+    master.ar_cache = top->ar_cache_o;
+    master.ar_prot = top->ar_prot_o;
+    master.ar_qos = top->ar_qos_o;
+    master.r_ready = top->r_ready_o;
+    return master;
+  }
+
+  static int64_t lane(const uint32_t* words, int c) {
+    uint64_t raw = 0;
+    for (int bit = 0; bit < kDataW; ++bit) {
+      const int pos = c * kDataW + bit;
+      if ((words[pos / 32] >> (pos % 32)) & 1u) raw |= uint64_t{1} << bit;
+    }
+    return sext(raw, kDataW);
+  }
+
+  bool boundary_now() const { return cycle == model_boundary_cycle; }
+
+  // ---------------------------------------------------------------------------
+  // The sample tick: the RTL chain's cavity and probes, then the model chain's tick
+  // ---------------------------------------------------------------------------
+  void on_strobe() {
+    if (seen_strobe && cycle - last_strobe != static_cast<uint64_t>(kDiv)) {
+      error("adc_strobe_o " + std::to_string(cycle - last_strobe) + " cycles after the last one");
+    }
+    // RTL chain: the cavity takes the klystron's output of the predistorter's pins as they are
+    // held now (the previous sample's drive), then the probes of this tick go on the pins.
+    const Cplx pd_rtl{sext(top->pd_out_i_o, kDataW), sext(top->pd_out_q_o, kDataW)};
+    cavity_rtl.update_ab(cavity_ab, c_efmt(kCavityF), klystron(pd_rtl), Cplx{}, false);
+    make_probes(probes, cavity_rtl.out(), static_cast<int>(rtl_ticks & 3), ch_data);
+    drive_channels();
+    top->eval();
+    ++rtl_ticks;
+    model_tick();
+    last_strobe = cycle;
+    seen_strobe = true;
+  }
+
+  void model_tick() {
+    const kudu_pd::Pair pd_out = pd_model.out().out;
+    cavity_model.update_ab(cavity_ab, c_efmt(kCavityF), klystron(Cplx{pd_out.re, pd_out.im}), Cplx{}, false);
+    int64_t probe_if[kNumCh];
+    make_probes(probes, cavity_model.out(), static_cast<int>(model_ticks & 3), probe_if);
+    bool same = true;
+    for (int c = 0; c < kNumCh; ++c) same = same && probe_if[c] == ch_data[c];
+    ++probe_checked;
+    if (!same) error("tick " + std::to_string(model_ticks) + ": the two chains' cavity probes differ");
+
+    VsumDue vsum;
+    vsum.cycle = cycle + kudu_vsum::kLatency;
+    vsum.tick = model_ticks;
+    vsum.sample = vsum_model.strobe(probe_if);
+    vsum_model.account(vsum.sample);
+    vsum.sat = vsum_model.sat();
+    vsum.sat_count = vsum_model.sat_count();
+    vsum.active = vsum_model.active();
+    vsum_q.push_back(vsum);
+
+    // kudu_llrf takes adc_delay with its first pulse's active-set load (before sample 0):
+    // before it, its capture cycle is the strobe cycle, where the sum of the tick before shows.
+    if (load_countdown > 0 && --load_countdown == 0) delay_loaded = true;
+    kudu::TickIn in;
+    in.adc = delay_loaded ? vsum.sample.if_out : prev_if_out;
+    prev_if_out = vsum.sample.if_out;
+    LlrfDue llrf;
+    llrf.strobe = cycle;
+    llrf.tick = model_ticks;
+    llrf.cycle = cycle + static_cast<uint64_t>(kudu::ctrl_latency(delay_loaded ? kAdcDelay : 0));
+    llrf.out = llrf_model.tick(in);
+    const kudu::TickOut& out = llrf.out;
+    model_index = out.index;
+    if (model_pulse != nullptr && out.role != kudu::Role::Idle && out.index >= 0) {
+      PulsePlan& plan = *model_pulse;
+      if (out.index == 0 && !plan.first_seen) {
+        plan.first_seen = true;
+        plan.first_tick_cycle = cycle;
+      }
+      if (out.capture && out.index < static_cast<int>(plan.cap_have.size())) {
+        plan.cap_have[out.index] = true;
+        plan.cap_u[out.index] = out.cap_u;
+        plan.cap_v[out.index] = out.cap_v;
+      }
+    }
+    dac_q.push_back(llrf);
+    if (out.mon_valid) {
+      LlrfDue mon = llrf;
+      mon.cycle = llrf.cycle + 1;
+      mon_q.push_back(mon);
+    }
+    ++model_ticks;
+  }
+
+  // ---------------------------------------------------------------------------
+  // Per cycle
+  // ---------------------------------------------------------------------------
+  void monitor() {
+    if (top->adc_strobe_o) on_strobe();
+
+    // The boundary strobe: busy_o's rising edge, at the cycle the spec gives after the trigger.
+    const bool rtl_boundary = top->boundary_o;
+    if (rtl_boundary) ++boundaries;
+    if (rtl_boundary != boundary_now()) {
+      error(std::string("boundary strobe ") + (rtl_boundary ? "high" : "low") + ", the trigger's timing says " +
+            (boundary_now() ? "high" : "low"));
+    }
+    if (boundary_now()) {
+      vsum_model.boundary(vsum_shadow);
+      lsq_owner = model_pulse;
+    }
+
+    dac_cycle();
+    monitor_port_cycle();
+    vsum_cycle();
+    pd_cycle();
+    il_cycle();
+    lsq_cycle();
+    de_cycle();
+    pulse_cycle();
+  }
+
+  // kudu_llrf's DAC pins, every cycle, against the model chain's: the update of each tick at
+  // its specified cycle, and zero from the cycle the predicted abort forces it.
+  void dac_cycle() {
+    model_update = false;
+    LlrfDue due;
+    bool have_due = false;
+    while (!dac_q.empty() && dac_q.front().cycle < cycle) {
+      error("a model DAC update was never due");
+      dac_q.pop_front();
+    }
+    if (!dac_q.empty() && dac_q.front().cycle == cycle) {
+      due = dac_q.front();
+      dac_q.pop_front();
+      have_due = true;
+      model_dac = due.out.dac;
+      model_update = true;
+    }
+    if (cycle == model_zero_at) model_dac = Cplx{};
+    const bool rtl_update = top->dac_update_o;
+    const Cplx rtl_dac{sext(top->dac_i_o, kDataW), sext(top->dac_q_o, kDataW)};
+    ++pin_cycles;
+    if (rtl_update != model_update) {
+      error(std::string("dac_update_o ") + (rtl_update ? "high" : "low") + ", the model chain's " +
+            (model_update ? "high" : "low"));
+    }
+    if (rtl_dac != model_dac) error("DAC pins " + cstr(rtl_dac) + ", the model chain's " + cstr(model_dac));
+    if (rtl_update) last_rtl_update = cycle;
+    if (have_due && rtl_update) {
+      ++dac_checked;
+      const int latency = static_cast<int>(cycle - due.strobe);
+      if (due.out.role != kudu::Role::Idle) {
+        strobe_to_dac_min = std::min(strobe_to_dac_min, latency);
+        strobe_to_dac_max = std::max(strobe_to_dac_max, latency);
+      }
+    }
+  }
+
+  void monitor_port_cycle() {
+    model_mon_valid = false;
+    while (!mon_q.empty() && mon_q.front().cycle < cycle) {
+      error("a model monitor sample was never due");
+      mon_q.pop_front();
+    }
+    if (!mon_q.empty() && mon_q.front().cycle == cycle) {
+      model_mon = mon_q.front().out;
+      model_mon_valid = true;
+      mon_q.pop_front();
+      if (model_pulse != nullptr) model_pulse->model_mon_cycle[model_mon.mon_index & 0xffff] = cycle;
+    }
+    const bool rtl_valid = top->mon_valid_o;
+    if (rtl_valid != model_mon_valid) {
+      error(std::string("mon_valid_o ") + (rtl_valid ? "high" : "low") + ", the model chain's " +
+            (model_mon_valid ? "high" : "low"));
+      return;
+    }
+    if (!rtl_valid) return;
+    ++mon_checked;
+    const Cplx mon_u{sext(top->mon_u_i_o, kDataW), sext(top->mon_u_q_o, kDataW)};
+    const Cplx mon_v{sext(top->mon_v_i_o, kDataW), sext(top->mon_v_q_o, kDataW)};
+    if (mon_u != model_mon.mon_u || mon_v != model_mon.mon_v ||
+        static_cast<int>(top->mon_index_o) != model_mon.mon_index ||
+        static_cast<int>(top->mon_phase_o) != model_mon.mon_phase ||
+        (top->mon_first_o != 0) != model_mon.mon_first || (top->mon_last_o != 0) != model_mon.mon_last) {
+      error("monitor sample " + std::to_string(top->mon_index_o) + " u " + cstr(mon_u) + " v " + cstr(mon_v) +
+            ", the model's " + std::to_string(model_mon.mon_index) + " u " + cstr(model_mon.mon_u) + " v " +
+            cstr(model_mon.mon_v));
+    }
+    if (running != nullptr) running->rtl_mon_cycle[top->mon_index_o] = cycle;
+  }
+
+  void vsum_cycle() {
+    while (!vsum_q.empty() && vsum_q.front().cycle < cycle) {
+      error("a kudu_vsum model sample was never due");
+      vsum_q.pop_front();
+    }
+    const bool due = !vsum_q.empty() && vsum_q.front().cycle == cycle;
+    const bool rtl_valid = top->vsum_if_valid_o;
+    if (rtl_valid != (top->vsum_mon_valid_o != 0)) error("kudu_vsum if_valid_o and mon_valid_o differ");
+    if (rtl_valid != due) {
+      error(std::string("kudu_vsum if_valid_o ") + (rtl_valid ? "high" : "low") + ", its model's " +
+            (due ? "high" : "low"));
+      return;
+    }
+    if (!due) return;
+    const VsumDue want = vsum_q.front();
+    vsum_q.pop_front();
+    const int latency = static_cast<int>(cycle - last_strobe);
+    strobe_to_if_min = std::min(strobe_to_if_min, latency);
+    strobe_to_if_max = std::max(strobe_to_if_max, latency);
+    ++vsum_checked;
+    const kudu_vsum::Sample& sample = want.sample;
+    const int64_t got_if = sext(top->adc_data_o, kDataW);
+    const int64_t got_si = sext(top->vsum_sum_i_o, kDataW);
+    const int64_t got_sq = sext(top->vsum_sum_q_o, kDataW);
+    bool ok = got_if == sample.if_out && got_si == sample.sum_i && got_sq == sample.sum_q &&
+              static_cast<int>(top->vsum_mon_phase_o) == sample.phase && (top->vsum_mon_sat_o != 0) == sample.sat &&
+              (top->vsum_sat_o != 0) == want.sat && static_cast<int>(top->vsum_sat_count_o) == want.sat_count;
+    for (int c = 0; c < kNumCh; ++c) {
+      ok = ok && lane(top->vsum_ch_i_o.data(), c) == sample.ch_i[c] &&
+           lane(top->vsum_ch_q_o.data(), c) == sample.ch_q[c];
+    }
+    if (!ok) {
+      error("tick " + std::to_string(want.tick) + ": kudu_vsum if_o " + std::to_string(got_if) + " sum (" +
+            std::to_string(got_si) + ", " + std::to_string(got_sq) + "), its model " + std::to_string(sample.if_out) +
+            " (" + std::to_string(sample.sum_i) + ", " + std::to_string(sample.sum_q) + ")");
+    }
+    uint32_t words[kudu_vsum::kCfgWords];
+    for (int word = 0; word < kudu_vsum::kCfgWords; ++word) words[word] = top->vsum_active_o[word];
+    if (kudu_vsum::unpack_cfg(words) != want.active) {
+      error("tick " + std::to_string(want.tick) + ": kudu_vsum active set differs from its model's");
+    }
+  }
+
+  // kudu_predistort against its cycle model, every cycle; the model's input is the model
+  // chain's DAC pins.
+  void pd_cycle() {
+    const kudu_pd::CycleOut& want = pd_model.out();
+    ++pd_cycles;
+    const bool rtl_valid = top->pd_out_valid_o;
+    const kudu_pd::Pair got{sext(top->pd_out_i_o, kDataW), sext(top->pd_out_q_o, kDataW)};
+    const bool same = rtl_valid == want.out_valid && got == want.out && (top->pd_sat_o != 0) == want.sat &&
+                      (top->pd_sat_sticky_o != 0) == want.sat_sticky && top->pd_sat_count_o == want.sat_count &&
+                      static_cast<int>(top->pd_active_bank_o) == want.active_bank &&
+                      (top->pd_swap_pending_o != 0) == want.swap_pending &&
+                      (top->pd_table_valid_o != 0) == want.table_valid;
+    if (!same) {
+      char text[240];
+      std::snprintf(text, sizeof text,
+                    "kudu_predistort valid %d out (%lld, %lld) sat %d/%d/%u bank %d pend %d tv %d; model valid %d "
+                    "out (%lld, %lld) sat %d/%d/%u bank %d pend %d tv %d",
+                    rtl_valid, static_cast<long long>(got.re), static_cast<long long>(got.im), top->pd_sat_o,
+                    top->pd_sat_sticky_o, top->pd_sat_count_o, top->pd_active_bank_o, top->pd_swap_pending_o,
+                    top->pd_table_valid_o, want.out_valid, static_cast<long long>(want.out.re),
+                    static_cast<long long>(want.out.im), want.sat, want.sat_sticky, want.sat_count, want.active_bank,
+                    want.swap_pending, want.table_valid);
+      error(text);
+    }
+    if (rtl_valid) {
+      ++pd_checked;
+      const int latency = static_cast<int>(cycle - last_rtl_update);
+      pd_lat_min = std::min(pd_lat_min, latency);
+      pd_lat_max = std::max(pd_lat_max, latency);
+      if (!want.defined) error("kudu_predistort model: a delivered sample used an unwritten table entry");
+    }
+    kudu_pd::CycleIn in;
+    in.boundary = boundary_now();
+    in.cfg_bypass = pd_bypass;
+    in.wr_valid = pd_wr_valid_;
+    in.wr_addr = pd_in_.addr;
+    in.wr_data = kudu_pd::Pair{sext(pd_in_.data & ((1u << kDataW) - 1), kDataW),
+                               sext((pd_in_.data >> kDataW) & ((1u << kDataW) - 1), kDataW)};
+    in.commit = pd_in_.commit;
+    in.in_valid = model_update;
+    in.in = kudu_pd::Pair{model_dac.re, model_dac.im};
+    pd_model.step(in);
+  }
+
+  // kudu_interlock against its cycle model; the model's input is the kudu_llrf model's monitor
+  // sample. Its trip predicts kudu_llrf's abort: interlock_i the next cycle, seen two cycles
+  // later through the synchronizer, the DAC zero three after that (kudu_llrf specification, 8.1).
+  void il_cycle() {
+    const kudu_il::Outputs want = il_model.outputs();
+    ++il_cycles;
+    const bool same = (top->il_trip_o != 0) == want.trip && static_cast<int>(top->il_trip_cause_o) == want.cause &&
+                      top->il_trip_index_o == want.index && top->il_trip_count_o == want.count &&
+                      (top->il_gone_o != 0) == want.gone && (top->interlock_o != 0) == want.trip;
+    if (!same) {
+      char text[200];
+      std::snprintf(text, sizeof text,
+                    "kudu_interlock trip %u cause %u index %u count %u gone %u; model trip %d cause %d index %u "
+                    "count %u gone %d",
+                    top->il_trip_o, top->il_trip_cause_o, top->il_trip_index_o, top->il_trip_count_o, top->il_gone_o,
+                    want.trip, want.cause, want.index, want.count, want.gone);
+      error(text);
+    }
+    if (cycle >= reset_release + 2) {
+      uint32_t words[kudu_il::kCfgWords];
+      for (int word = 0; word < kudu_il::kCfgWords; ++word) words[word] = top->il_cfg_active_o[word];
+      if (kudu_il::unpack_cfg(words) != want.active) error("kudu_interlock active set differs from its model's");
+    }
+    kudu_il::Inputs in;
+    in.cfg = il_shadow;
+    in.clear = false;
+    in.boundary = boundary_now();
+    if (model_mon_valid) {
+      in.mon_valid = true;
+      in.u_i = static_cast<int32_t>(model_mon.mon_u.re);
+      in.u_q = static_cast<int32_t>(model_mon.mon_u.im);
+      in.v_i = static_cast<int32_t>(model_mon.mon_v.re);
+      in.v_q = static_cast<int32_t>(model_mon.mon_v.im);
+      in.index = static_cast<uint32_t>(model_mon.mon_index);
+      in.phase = model_mon.mon_phase;
+      in.first = model_mon.mon_first;
+      ++il_samples;
+    }
+    il_model.step(in);
+    const kudu_il::Outputs after = il_model.outputs();
+    if (after.trip && !prev_model_trip && model_pulse != nullptr) {
+      PulsePlan& plan = *model_pulse;
+      const uint64_t pin_cycle = cycle + 1;
+      const int64_t seen = kudu::abort_seen_cycle(kudu::AbortCause::Interlock, static_cast<int64_t>(pin_cycle));
+      if (!plan.first_seen) {
+        error(plan.name + ": the interlock model tripped before the pulse's first sample");
+      } else if (!plan.predicted_abort) {
+        plan.predicted_abort = true;
+        plan.predicted_pin_cycle = pin_cycle;
+        plan.predicted_zero_cycle = static_cast<uint64_t>(seen) + 3;
+        plan.predicted_index = kudu::abort_index_for_cycle(seen, static_cast<int64_t>(plan.first_tick_cycle), kDiv,
+                                                           kAdcDelay, static_cast<int>(plan.desc.n_all()));
+        plan.model_cause = after.cause;
+        plan.model_trip_index = after.index;
+        plan.model_offending_c0 = plan.model_mon_cycle[after.index & 0xffff];
+        llrf_model.abort_from(plan.predicted_index);
+        model_zero_at = plan.predicted_zero_cycle;
+      }
+    }
+    prev_model_trip = after.trip;
+
+    // The RTL trip and the cycles from its offending monitor sample to zero at the DAC pins.
+    const bool rtl_trip = top->il_trip_o;
+    if (running != nullptr) {
+      PulsePlan& plan = *running;
+      if (rtl_trip && !prev_rtl_trip && !plan.rtl_trip_seen) {
+        plan.rtl_trip_seen = true;
+        plan.rtl_trip_cycle = cycle;
+        plan.rtl_offending_c0 = plan.rtl_mon_cycle[top->il_trip_index_o];
+      }
+      if (plan.rtl_trip_seen && !plan.rtl_zero_seen && top->dac_i_o == 0 && top->dac_q_o == 0) {
+        plan.rtl_zero_seen = true;
+        plan.rtl_zero_cycle = cycle;
+      }
+    }
+    prev_rtl_trip = rtl_trip;
+  }
+
+  // kudu_lsq against its cycle model (busy_i of the model tied high: every pulse here closes
+  // on its own range, before busy_o falls).
+  void lsq_cycle() {
+    kudu_lsq::CycleIn in;
+    in.shadow = lsq_shadow;
+    in.boundary = boundary_now();
+    in.busy = true;
+    if (model_mon_valid) {
+      in.mon.valid = true;
+      in.mon.u_re = model_mon.mon_u.re;
+      in.mon.u_im = model_mon.mon_u.im;
+      in.mon.v_re = model_mon.mon_v.re;
+      in.mon.v_im = model_mon.mon_v.im;
+      in.mon.index = model_mon.mon_index;
+      in.mon.phase = model_mon.mon_phase;
+      in.mon.first = model_mon.mon_first;
+      in.mon.last = model_mon.mon_last;
+    }
+    const kudu_lsq::CycleOut want = lsq_model.cycle(in);
+    ++lsq_cycles;
+    if (want.done) {
+      kudu_lsq::pack_record(want.record, lsq_model_words);
+      if (lsq_owner == nullptr) {
+        error("kudu_lsq model closed a pulse that belongs to none");
+      } else {
+        lsq_owner->have_lsq_record = true;
+        lsq_owner->lsq_record = want.record;
+      }
+    }
+    if ((top->lsq_done_o != 0) != want.done) {
+      error(std::string("kudu_lsq done_o ") + (top->lsq_done_o ? "1" : "0") + ", its model " + (want.done ? "1" : "0"));
+    }
+    if (top->lsq_done_o) ++lsq_records;
+    bool same = true;
+    for (int word = 0; word < kudu_lsq::kRecordWords; ++word) same = same && top->lsq_record_o[word] == lsq_model_words[word];
+    if (!same) error("kudu_lsq record_o differs from its model's");
+    if (kudu_lsq::unpack_cfg(top->lsq_active_o) != want.active) error("kudu_lsq active set differs from its model's");
+  }
+
+  // kudu_detune_est against its model: every estimate at c0 + 96, every record at c0 + 600.
+  void de_cycle() {
+    if (cycle >= reset_release + 2) {
+      uint32_t words[de::kCfgWords];
+      for (int word = 0; word < de::kCfgWords; ++word) words[word] = top->de_cfg_active_o[word];
+      if (de::unpack_cfg(words) != de_model.active()) error("kudu_detune_est active set differs from its model's");
+    }
+    if (model_mon_valid) {
+      de::MonIn mon;
+      mon.v_re = model_mon.mon_v.re;
+      mon.v_im = model_mon.mon_v.im;
+      mon.index = static_cast<uint32_t>(model_mon.mon_index);
+      mon.phase = model_mon.mon_phase;
+      mon.first = model_mon.mon_first;
+      mon.last = model_mon.mon_last;
+      const de::SampleResult res = de_model.sample(static_cast<long>(cycle), mon);
+      if (res.accepted) {
+        est_q.push_back({cycle + de::kEstLatency, res.est});
+        if (model_pulse != nullptr && res.est.phase == 3) model_pulse->decay_est.push_back(res.est);
+      }
+      if (res.solved) {
+        rec_q.push_back({static_cast<uint64_t>(res.rec_cycle), res.rec});
+        if (model_pulse != nullptr) {
+          model_pulse->have_de_record = true;
+          model_pulse->de_record = res.rec;
+        }
+      }
+      if (res.lost) error("the kudu_detune_est model lost a pulse's solve");
+    }
+    if (boundary_now()) de_model.boundary(de_shadow);
+
+    while (!est_q.empty() && est_q.front().cycle < cycle) {
+      error("a kudu_detune_est model estimate was never due");
+      est_q.pop_front();
+    }
+    const bool est_due = !est_q.empty() && est_q.front().cycle == cycle;
+    if ((top->est_valid_o != 0) != est_due) {
+      error(std::string("kudu_detune_est est_valid_o ") + (top->est_valid_o ? "high" : "low") + ", its model's " +
+            (est_due ? "high" : "low"));
+    } else if (est_due) {
+      const de::Est est = est_q.front().est;
+      est_q.pop_front();
+      ++de_checked;
+      const int64_t dw = sext(top->est_dw_o, de::kAngW);
+      const bool same = top->est_index_o == est.index && top->est_phase_o == static_cast<unsigned>(est.phase) &&
+                        top->est_j_o == est.j && dw == est.dw && top->est_ln_o == est.ln &&
+                        top->est_mag_sq_o == est.mag_sq && (top->est_masked_o != 0) == est.masked &&
+                        (top->est_sat_o != 0) == est.sat && (top->est_fit_o != 0) == est.fit;
+      if (!same) {
+        char text[240];
+        std::snprintf(text, sizeof text,
+                      "kudu_detune_est sample %u: dw %lld ln %u mag %llu j %u m/s/f %d%d%d; model dw %lld ln %llu mag "
+                      "%llu j %u m/s/f %d%d%d",
+                      est.index, static_cast<long long>(dw), static_cast<unsigned>(top->est_ln_o),
+                      static_cast<unsigned long long>(top->est_mag_sq_o), static_cast<unsigned>(top->est_j_o),
+                      top->est_masked_o, top->est_sat_o, top->est_fit_o, static_cast<long long>(est.dw),
+                      static_cast<unsigned long long>(est.ln), static_cast<unsigned long long>(est.mag_sq), est.j,
+                      est.masked, est.sat, est.fit);
+        error(text);
+      }
+    }
+    while (!rec_q.empty() && rec_q.front().cycle < cycle) {
+      error("a kudu_detune_est model record was never due");
+      rec_q.pop_front();
+    }
+    const bool rec_due = !rec_q.empty() && rec_q.front().cycle == cycle;
+    if (rec_due) {
+      de::pack_record(rec_q.front().rec, de_model_words);
+      rec_q.pop_front();
+    }
+    if ((top->de_done_o != 0) != rec_due) {
+      error(std::string("kudu_detune_est done_o ") + (top->de_done_o ? "high" : "low") + ", its model's " +
+            (rec_due ? "high" : "low"));
+    }
+    if (top->de_done_o) ++de_records;
+    bool same = true;
+    for (int word = 0; word < de::kResWords; ++word) same = same && top->de_result_o[word] == de_model_words[word];
+    if (!same) error("kudu_detune_est result_o differs from its model's");
+  }
+
+  // Pulse begin and end from busy_o; at the end the status record, in status_o and in memory,
+  // and the capture buffers against the model chain.
+  void pulse_cycle() {
+    const bool busy = top->busy_o;
+    if (running != nullptr) {
+      if (!running->started) {
+        if (busy) {
+          running->started = true;
+          if (cycle != running->boundary_cycle) error(running->name + ": busy_o rose off the trigger's timing");
+        } else if (cycle > running->boundary_cycle + 2) {
+          error(running->name + ": trigger not taken");
+          throw std::runtime_error("trigger not taken");
+        }
+      } else if (!busy && busy_prev) {
+        end_pulse(*running);
+        running = nullptr;
+      }
+    }
+    const bool irq = top->irq_o;
+    if (irq && !irq_prev) {
+      ++irqs;
+      ack_pending = true;
+      ack_at = cycle + 3;
+    }
+    irq_prev = irq;
+    busy_prev = busy;
+  }
+
+  void end_pulse(PulsePlan& plan) {
+    plan.ended = true;
+    ++status_checked;
+    StatusRec want;
+    want.tag = plan.desc.tag;
+    want.pulse_count = static_cast<uint32_t>(plan.pulse_count);
+    uint32_t flags = 0;
+    if (plan.predicted_abort) {
+      flags |= kFlagAborted | kFlagInterlock;
+      want.abort_index = static_cast<uint16_t>(plan.predicted_index);
+    } else {
+      flags |= kFlagDone;
+    }
+    if (plan.ignored_trigs > 0) flags |= kFlagTrigIgnored;
+    if (llrf_model.sat_count() > 0) flags |= kFlagSaturated;
+    if (llrf_model.emu_state_sat()) flags |= kFlagEmuStateSat;
+    if (llrf_model.emu_out_sat()) flags |= kFlagEmuOutSat;
+    want.flags = flags;
+    want.sat_count = static_cast<uint16_t>(llrf_model.sat_count());
+    want.ignored_trigs = static_cast<uint16_t>(plan.ignored_trigs);
+    want.emu_sat_count = static_cast<uint16_t>(llrf_model.emu_sat_count());
+    want.peak_drive_sq = llrf_model.peak_drive_sq();
+    want.peak_field_sq = llrf_model.peak_field_sq();
+    StatusRec got;
+    got.tag = top->status_tag_o;
+    got.pulse_count = top->status_pulse_count_o;
+    got.flags = top->status_flags_o;
+    got.abort_index = static_cast<uint16_t>(top->status_abort_index_o);
+    got.sat_count = static_cast<uint16_t>(top->status_sat_count_o);
+    got.ignored_trigs = static_cast<uint16_t>(top->status_ignored_trigs_o);
+    got.emu_sat_count = static_cast<uint16_t>(top->status_emu_sat_count_o);
+    got.reserved = top->status_reserved_o;
+    got.peak_drive_sq = top->status_peak_drive_sq_o;
+    got.peak_field_sq = top->status_peak_field_sq_o;
+    plan.rtl_flags = got.flags;
+    plan.rtl_abort_index = got.abort_index;
+    if (got != want) {
+      error(plan.name + ": status_o " + kudu_tb::status_text(got) + ", the model chain's " + kudu_tb::status_text(want));
+    }
+    if (!top->status_written_o || top->status_wr_err_o) error(plan.name + ": status record not written");
+    const StatusRec in_mem = host.read_status(plan.status_base);
+    if (in_mem != want) {
+      error(plan.name + ": status record in memory " + kudu_tb::status_text(in_mem) + ", the model chain's " +
+            kudu_tb::status_text(want));
+    }
+    if (plan.expect_trip != plan.predicted_abort) {
+      error(plan.name + (plan.expect_trip ? ": the model chain predicted no trip" : ": an unexpected trip"));
+    }
+    // Capture buffers: every captured sample of a normal pulse; after an abort, a word either
+    // holds the model's value or was never written, and nothing from the abort index on.
+    const uint32_t n_all = plan.desc.n_all();
+    for (uint32_t k = 0; k < n_all + 8; ++k) {
+      const uint64_t u_word = host.read_word(plan.desc.ucap_base + 8ull * k);
+      const uint64_t v_word = host.read_word(plan.desc.vcap_base + 8ull * k);
+      const bool have = k < n_all && plan.cap_have[k];
+      const bool canary = u_word == Host::kCanary && v_word == Host::kCanary;
+      if (!have) {
+        if (!canary) error(plan.name + ": capture word " + std::to_string(k) + " written for no captured sample");
+        continue;
+      }
+      ++capture_words;
+      const bool match = u_word == kudu::pack_cplx(plan.cap_u[k]) && v_word == kudu::pack_cplx(plan.cap_v[k]);
+      if (!match && !(plan.predicted_abort && canary)) {
+        error(plan.name + ": capture word " + std::to_string(k) + " differs from the model's");
+      }
+    }
+  }
+};
+
+// ---------------------------------------------------------------------------
+// Judging the identification blocks against the programmed cavity
+// ---------------------------------------------------------------------------
+// kudu_lsq over a window of clean decay rows (its specification, 7: omega_half*T within 1e-3,
+// the detuning of every row within 3 Hz, for 1,500 decay rows from near full scale), with the
+// exact pole: omega_half*T = -ln |E|, detuning = arg E. The default decay range starts with two
+// rows whose v' still carries the last flattop drive through the detectors, and a fill window
+// has the drive and the feedback in it; their results are reported, not judged.
+void judge_lsq(Bench& bench, const PulsePlan& plan) {
+  if (!plan.have_lsq_record) {
+    bench.error(plan.name + ": no kudu_lsq record");
+    return;
+  }
+  const kudu_lsq::Record& rec = plan.lsq_record;
+  if (rec.aborted || rec.row_limit || rec.seq_err || rec.overrun || rec.base_clip) {
+    bench.error(plan.name + ": kudu_lsq record has a flag set");
+  }
+  const double w_half = e_val(kWHalfT);
+  const double detune = e_val(plan.cavity_dw);
+  const bool window = plan.lsq.range_sel == kudu_lsq::kRangeWindow;
+  const bool clean_decay = window && plan.lsq.win_start >= plan.desc.n_tab() + 3;
+  const bool decay_range = plan.lsq.range_sel == kudu_lsq::kRangeDecay;
+  const LsqFit fit = lsq_fit(rec, !(clean_decay || decay_range), detune);
+  if (!fit.ok) {
+    bench.error(plan.name + ": the normal equations of kudu_lsq's record do not solve");
+    return;
+  }
+  const double wh_rel = (fit.w_half_t - w_half) / w_half;
+  const double dw_hz = fit.dw_worst_err / (kTwoPi * kT);
+  if (clean_decay) {
+    if (std::fabs(wh_rel) > 1e-3) bench.error(plan.name + ": kudu_lsq omega_half*T beyond 1e-3 relative");
+    if (dw_hz > 3.0) bench.error(plan.name + ": kudu_lsq detuning beyond 3 Hz in a row");
+    std::printf("MEASURED lsq_%s_rows=%d (decay window from k %d) lsq_%s_w_half_t_rel_err=%.3e (bound 1e-3) "
+                "lsq_%s_detune_worst_hz=%.3f (bound 3, row k = %d)\n",
+                plan.name.c_str(), rec.rows, rec.first_index, plan.name.c_str(), wh_rel, plan.name.c_str(), dw_hz,
+                fit.worst_row);
+  } else if (decay_range) {
+    std::printf("MEASURED lsq_%s_rows=%d (default decay range from k %d; reported, not judged) "
+                "lsq_%s_w_half_t_rel_err=%.3e lsq_%s_detune_worst_hz=%.3f (row k = %d)\n",
+                plan.name.c_str(), rec.rows, rec.first_index, plan.name.c_str(), wh_rel, plan.name.c_str(), dw_hz,
+                fit.worst_row);
+  } else {
+    // F is the cavity's coupling times the predistorter and klystron's linear gain.
+    const cplx f_eff = kCavityF * plan.chain_gain;
+    std::printf("MEASURED lsq_%s_rows=%d (fill window from k %d, under feedback; reported, not judged) "
+                "lsq_%s_w_half_t_rel_err=%.3e lsq_%s_detune_worst_hz=%.2f lsq_%s_f_rel_err=%.3e\n",
+                plan.name.c_str(), rec.rows, rec.first_index, plan.name.c_str(), wh_rel, plan.name.c_str(), dw_hz,
+                plan.name.c_str(), std::abs(fit.f - f_eff) / std::abs(f_eff));
+  }
+}
+
+// kudu_detune_est's per-sample bound (its specification, 11.2), with the probe chain's
+// figures of chain_figures(): B_q for e_lsb instead of 1/sqrt 2, B_mix times mix_factor.
+double de_sample_bound(const PulsePlan& plan, double y_k, double y_kl) {
+  const double w_half = e_val(kWHalfT);
+  const double detune = e_val(plan.cavity_dw);
+  const bool lag2 = plan.de_cfg.lag2;
+  const double lag = lag2 ? 2.0 : 1.0;
+  const double mix_factor = plan.chain.mix_factor(std::exp(cplx(-w_half, detune)));
+  const double alternation = std::hypot(w_half, detune);
+  const double mix = mix_factor * (lag2 ? 1.09 * std::fabs(detune) * alternation : 1.001 * alternation);
+  const double quant = 1.01 * plan.chain.e_lsb * std::ldexp(1.0, -17) * (1.0 / y_k + 1.0 / y_kl) / lag;
+  const double comp = std::ldexp(1.0, -32) / (y_k * y_kl) / lag + std::ldexp(1.0, -32);
+  return mix + quant + comp;
+}
+
+void judge_de(Bench& bench, const PulsePlan& plan) {
+  const double w_half = e_val(kWHalfT);
+  const double detune = e_val(plan.cavity_dw);
+  double low_amp = 1.0, worst_ratio = 0.0, worst_amp = 0.0, worst_err = 0.0;
+  uint32_t worst_j = 0;
+  std::vector<double> js;
+  long checked = 0;
+  for (const de::Est& est : plan.decay_est) {
+    if (est.fit) js.push_back(static_cast<double>(est.j));
+    if (est.masked || est.j < plan.de_cfg.fit_skip) continue;
+    const double y_k = std::sqrt(static_cast<double>(est.mag_sq)) / kFullScale;
+    const double y_kl = std::sqrt(static_cast<double>(est.pred_mag_sq)) / kFullScale;
+    low_amp = std::min(low_amp, std::min(y_k, y_kl));
+    const double err = std::fabs(e_val(est.dw) - detune);
+    const double bound = de_sample_bound(plan, y_k, y_kl);
+    if (err / bound > worst_ratio) {
+      worst_ratio = err / bound;
+      worst_j = est.j;
+      worst_amp = y_k;
+      worst_err = err;
+    }
+    ++checked;
+    if (err > bound) {
+      char text[160];
+      std::snprintf(text, sizeof text, "%s: kudu_detune_est sample %u (j %u) error %.3e rad over its bound %.3e",
+                    plan.name.c_str(), est.index, est.j, err, bound);
+      bench.error(text);
+    }
+  }
+  if (checked < 1000) bench.error(plan.name + ": fewer than 1,000 decay samples above the mask");
+  if (!plan.have_de_record || !plan.de_record.fit_ok) {
+    bench.error(plan.name + ": no fitted kudu_detune_est record");
+    return;
+  }
+  const de::Record& rec = plan.de_record;
+  const double wh_rel = (e_val(rec.w_half_t) - w_half) / w_half;
+  if (std::fabs(wh_rel) > 1e-3) bench.error(plan.name + ": kudu_detune_est omega_half*T beyond 0.1 %");
+  // Start and slope (section 11.3): Lambda0 B and Lambda1 B at the lowest fitted amplitude.
+  const double count = static_cast<double>(js.size());
+  double s_j = 0, s_jj = 0;
+  for (double j : js) {
+    s_j += j;
+    s_jj += j * j;
+  }
+  const double det = count * s_jj - s_j * s_j;
+  double lam0 = 0, lam1 = 0;
+  for (double j : js) {
+    lam0 += std::fabs(s_jj - s_j * j) / det;
+    lam1 += std::fabs(count * j - s_j) / det;
+  }
+  const double b_low = de_sample_bound(plan, low_amp, low_amp);
+  const double start_err = std::fabs(e_val(rec.dw_start) - detune);
+  const double slope_err = std::fabs(std::ldexp(static_cast<double>(rec.dw_slope), -46));  // the cavity's is 0
+  const double start_ratio = start_err / (lam0 * b_low + std::ldexp(0.5, -34));
+  const double slope_ratio = slope_err / (lam1 * b_low + std::ldexp(0.5, -46));
+  if (start_ratio > 1.0) bench.error(plan.name + ": kudu_detune_est start detuning beyond Lambda0 B");
+  if (slope_ratio > 1.0) bench.error(plan.name + ": kudu_detune_est detuning slope beyond Lambda1 B");
+  std::printf("MEASURED detune_est_%s_w_half_t_rel_err=%.3e (bound 1e-3; L = %d, %u fitted) "
+              "detune_est_%s_dw_err_over_bound=%.3f (worst of %ld samples: j %u at %.3f of full scale, %.2e rad; "
+              "section 11.2 with e_v %.2f LSB) "
+              "detune_est_%s_start_over_bound=%.3f detune_est_%s_slope_over_bound=%.3f (section 11.3)\n",
+              plan.name.c_str(), wh_rel, plan.de_cfg.lag2 ? 2 : 1, rec.n_fit, plan.name.c_str(), worst_ratio, checked,
+              worst_j, worst_amp, worst_err, plan.chain.e_lsb, plan.name.c_str(), start_ratio, plan.name.c_str(), slope_ratio);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto ctx = std::make_unique<VerilatedContext>();
+  ctx->commandArgs(argc, argv);
+  kudu_cov::arm(ctx.get());
+  ctx->fatalOnError(false);
+  const char* seed_arg = ctx->commandArgsPlusMatch("seed=");
+  const uint32_t seed = (seed_arg && *seed_arg) ? static_cast<uint32_t>(std::stoul(std::string(seed_arg).substr(6))) : 1u;
+
+  Bench bench(ctx.get(), seed);
+  std::deque<PulsePlan> plans;
+  bool finished = false;
+  try {
+    // Probes: gains 0.55 to 1.0 (a probe stays below full scale at the flattop field), any phase,
+    // offsets up to 1 % of full scale.
+    std::uniform_real_distribution<double> gain(0.55, 1.0);
+    std::uniform_real_distribution<double> angle(-3.1, 3.1);
+    std::uniform_real_distribution<double> offset(-0.01, 0.01);
+    for (int c = 0; c < kNumCh; ++c) {
+      const cplx probe_gain = std::polar(gain(bench.rng), angle(bench.rng));
+      bench.probes[c].gain_re = clamp_bits(std::ldexp(probe_gain.real(), kProbeFrac), 20);
+      bench.probes[c].gain_im = clamp_bits(std::ldexp(probe_gain.imag(), kProbeFrac), 20);
+      bench.probes[c].off_re = q_data(offset(bench.rng));
+      bench.probes[c].off_im = q_data(offset(bench.rng));
+    }
+    const kudu_vsum::Set all = calibration(bench.probes, 0xFF);
+    const kudu_vsum::Set seven = calibration(bench.probes, 0xFF & ~(1u << 5));
+    const double gain_one = kSalehAlphaA;  // the klystron's small-signal gain
+    const double gain_two = 1.9;
+
+    kudu_il::Cfg nominal;
+    nominal.field_en = true;
+    nominal.field_lim_sq = limit_sq(0.97);
+    nominal.field_count = 3;
+    nominal.drive_en = true;
+    nominal.drive_lim_sq = limit_sq(0.9);
+    nominal.drive_count = 2;
+    nominal.decay_en = true;
+    nominal.decay_ratio = 256901;  // 0.98; the free decay is exp(-2 omega_half T) = 0.9973 per sample
+    nominal.decay_count = 4;
+    nominal.fall_en = true;
+    nominal.fall_ratio = 131072;   // 0.5
+    nominal.fall_drive_sq = limit_sq(0.05);
+    nominal.fall_count = 4;
+    nominal.ratio_min_sq = 4000ull * 4000ull;  // ratio checks above 4,000 LSB (the chain's noise)
+    nominal.clear_quiet = 2 * kDiv;
+    kudu_il::Cfg field_low = nominal;
+    field_low.field_lim_sq = limit_sq(0.5);  // the deliberate trip: a field limit set low
+
+    const uint32_t fill = 400, flat = 100, decay = 2000;
+    auto plan_of = [&](const std::string& name, double detune_hz, double chain_gain, const kudu_vsum::Set& set) {
+      plans.emplace_back();
+      PulsePlan& plan = plans.back();
+      plan.name = name;
+      plan.cavity_dw = e_fmt(kTwoPi * detune_hz * kT);
+      plan.chain_gain = chain_gain;
+      plan.vsum_set = set;
+      return &plan;
+    };
+    // The first clean decay sample: v_k on the monitor draws on the cavity outputs k, k-1 and
+    // k-2 (kudu_vsum's detectors, then kudu_llrf's: one sample more than a single detector,
+    // kudu_detune_est specification 11.1), so v_k = E v_(k-1) holds from decay sample j = 3 on
+    // and v_k = E^2 v_(k-2) from j = 4. kudu_detune_est fits from j = L + 2; kudu_lsq's clean
+    // rows start at j = 3.
+    const uint32_t clean_row = fill + flat + 3;
+    PulsePlan* cut = plan_of("p0_reset", 150.0, gain_one, all);
+    cut->lsq = {true, kudu_lsq::kRangeDecay, 1, 11, 0, 0};
+    cut->de_cfg = {uint64_t{1} << 26, 4, 0, true};
+    cut->il = nominal;
+    bench.make_pulse(*cut, std::polar(kTargetField, 0.4), fill, flat, 40);
+    PulsePlan* first = plan_of("p1", 150.0, gain_one, all);
+    first->lsq = {true, kudu_lsq::kRangeWindow, 1, 11, clean_row, kLsqRows};
+    first->de_cfg = {uint64_t{1} << 26, 4, 0, true};
+    first->il = nominal;
+    bench.make_pulse(*first, std::polar(kTargetField, 0.4), fill, flat, decay);
+    PulsePlan* second = plan_of("p2", -250.0, gain_two, seven);
+    second->lsq = {true, kudu_lsq::kRangeDecay, 1, 11, 0, 0};
+    second->de_cfg = {uint64_t{1} << 26, 3, 0, false};
+    second->il = nominal;
+    bench.make_pulse(*second, std::polar(kTargetField, -0.9), fill, flat, decay);
+    PulsePlan* third = plan_of("p3_trip", -250.0, gain_two, all);
+    third->lsq = {true, kudu_lsq::kRangeWindow, 1, 8, 1, 180};  // closes before the trip
+    third->de_cfg = {uint64_t{1} << 26, 4, 0, true};
+    third->il = field_low;
+    third->expect_trip = true;
+    bench.make_pulse(*third, std::polar(kTargetField, 1.2), fill, flat, 300);
+
+    // A pulse from its own descriptor, cut by rst_ni in its fill; then one descriptor address
+    // for the rest: the first version placed, the later ones rewritten by the host with the tag
+    // protocol while the pulse before runs.
+    cut->addr = bench.host.alloc(128, 128);
+    bench.host.place_descriptor(cut->addr, cut->desc, bench.cycle);
+    const uint64_t desc_addr = bench.host.alloc(128, 128);
+    first->addr = second->addr = third->addr = desc_addr;
+    bench.host.place_descriptor(desc_addr, first->desc, bench.cycle);
+    bench.vsum_shadow = first->vsum_set;
+    bench.lsq_shadow = first->lsq;
+    bench.de_shadow = first->de_cfg;
+    bench.il_shadow = first->il;
+    bench.reset();
+
+    // The predistorter's table goes in before a pulse and swaps in at its boundary; after the
+    // reset the block passes the drive through until a table swaps in again.
+    bench.write_pd_table(inverse_table(gain_one));
+    bench.run(kPdDepth + 8);
+    bench.trigger(*cut);
+    bench.run_to_index(30);
+    bench.run(kDiv / 3);
+    bench.reset_in_operation(*cut);
+    bench.write_pd_table(inverse_table(gain_one));
+    bench.run(kPdDepth + 8);
+
+    bench.trigger(*first);
+    bool rewritten = false;
+    bench.wait_end(*first, [&] {
+      if (!rewritten && bench.model_index >= static_cast<int>(fill + 30)) {
+        rewritten = true;
+        bench.host.start_rewrite(desc_addr, second->desc, 16, bench.cycle);
+        bench.vsum_shadow = second->vsum_set;  // channel 5 off from the next pulse on
+        bench.lsq_shadow = second->lsq;
+        bench.de_shadow = second->de_cfg;
+        bench.il_shadow = second->il;
+        bench.write_pd_table(inverse_table(gain_two));  // into the shadow bank, swapped at the next boundary
+      }
+    });
+
+    bench.trigger(*second);
+    bool ignored = false;
+    rewritten = false;
+    bench.wait_end(*second, [&] {
+      if (!ignored && bench.model_index >= static_cast<int>(fill + 20)) {
+        ignored = true;
+        bench.ignored_trigger(*second);
+      }
+      if (!rewritten && bench.model_index >= static_cast<int>(fill + 50)) {
+        rewritten = true;
+        bench.host.start_rewrite(desc_addr, third->desc, 16, bench.cycle);
+        bench.vsum_shadow = third->vsum_set;
+        bench.lsq_shadow = third->lsq;
+        bench.de_shadow = third->de_cfg;
+        bench.il_shadow = third->il;
+      }
+    });
+
+    bench.trigger(*third);
+    bench.wait_end(*third);
+    finished = true;
+  } catch (const std::exception& failure) {
+    std::printf("ERROR run stopped: %s\n", failure.what());
+  }
+
+  for (const std::string& violation : bench.mem.violations()) std::printf("ERROR AXI: %s\n", violation.c_str());
+  if (bench.mem.violation_count() > 0) bench.error("AXI protocol violations");
+  if (!bench.vsum_q.empty() || !bench.dac_q.empty() || !bench.mon_q.empty() || !bench.est_q.empty() ||
+      !bench.rec_q.empty()) {
+    bench.error("model samples still waiting for the RTL at the end of the run");
+  }
+
+  long mon_to_zero = -1;
+  int trip_index = -1, abort_index = -1, predicted_index = -1;
+  for (size_t p = 0; p < plans.size(); ++p) {
+    PulsePlan& plan = plans[p];
+    if (plan.cut_by_reset) continue;
+    if (!plan.ended) {
+      bench.error(plan.name + ": never ended");
+      continue;
+    }
+    std::printf("pulse %-8s tag 0x%08x status flags 0x%05x abort_index %u (model chain %d) ignored %d\n",
+                plan.name.c_str(), plan.desc.tag, plan.rtl_flags, plan.rtl_abort_index, plan.predicted_index,
+                plan.ignored_trigs);
+    if (!plan.expect_trip) {
+      judge_lsq(bench, plan);
+      judge_de(bench, plan);
+      continue;
+    }
+    judge_lsq(bench, plan);
+    if (plan.have_de_record) bench.error(plan.name + ": kudu_detune_est solved an aborted pulse");
+    if (!plan.predicted_abort || !plan.rtl_trip_seen) {
+      bench.error(plan.name + ": no interlock trip");
+      continue;
+    }
+    if (plan.model_cause != kudu_il::kCauseField) bench.error(plan.name + ": the trip's cause is not the field limit");
+    if ((plan.rtl_flags & (kFlagAborted | kFlagInterlock)) != (kFlagAborted | kFlagInterlock)) {
+      bench.error(plan.name + ": kudu_llrf did not abort with its interlock flag");
+    }
+    if (static_cast<int>(plan.rtl_abort_index) != plan.predicted_index) {
+      bench.error(plan.name + ": abort_index " + std::to_string(plan.rtl_abort_index) + ", the model chain predicts " +
+                  std::to_string(plan.predicted_index));
+    }
+    if (plan.rtl_trip_cycle != plan.predicted_pin_cycle) bench.error(plan.name + ": trip off the model's cycle");
+    if (plan.rtl_offending_c0 != plan.model_offending_c0) {
+      bench.error(plan.name + ": the offending monitor sample came off the model's cycle");
+    }
+    if (!plan.rtl_zero_seen || plan.rtl_zero_cycle != plan.predicted_zero_cycle) {
+      bench.error(plan.name + ": the DAC pins did not go to zero at the predicted cycle");
+    }
+    mon_to_zero = static_cast<long>(plan.rtl_zero_cycle - plan.rtl_offending_c0);
+    trip_index = static_cast<int>(plan.model_trip_index);
+    abort_index = static_cast<int>(plan.rtl_abort_index);
+    predicted_index = plan.predicted_index;
+  }
+  if (plans.size() != 4 || !plans.back().expect_trip) bench.error("the run does not end with the trip pulse");
+
+  if (bench.strobe_to_dac_max < 0 || bench.strobe_to_if_max < 0 || bench.pd_lat_max < 0) bench.error("no latency measured");
+  if (bench.strobe_to_dac_min != bench.strobe_to_dac_max || bench.strobe_to_dac_max > kMaxStrobeToDac ||
+      bench.strobe_to_dac_max != kudu::ctrl_latency(kAdcDelay)) {
+    bench.error("strobe to DAC " + std::to_string(bench.strobe_to_dac_min) + " to " +
+                std::to_string(bench.strobe_to_dac_max) + " cycles, specified " +
+                std::to_string(kudu::ctrl_latency(kAdcDelay)));
+  }
+  if (bench.strobe_to_if_min != kudu_vsum::kLatency || bench.strobe_to_if_max != kudu_vsum::kLatency) {
+    bench.error("strobe to kudu_vsum output not 12 cycles");
+  }
+  if (bench.pd_lat_min != kudu_pd::kLatency || bench.pd_lat_max != kudu_pd::kLatency) {
+    bench.error("DAC update to kudu_predistort output not 12 cycles");
+  }
+  if (bench.boundaries != 4) bench.error("boundary strobes: " + std::to_string(bench.boundaries) + ", expected 4");
+  if (bench.irqs != 3) bench.error("interrupts: " + std::to_string(bench.irqs) + ", expected 3");
+  if (bench.lsq_records != 3) bench.error("kudu_lsq records: " + std::to_string(bench.lsq_records) + ", expected 3");
+  if (bench.de_records != 2) bench.error("kudu_detune_est records: " + std::to_string(bench.de_records) + ", expected 2");
+  if (bench.de_model.drop_count() != 0 || bench.de_model.lost_count() != 0 || bench.top->de_drop_count_o != 0 ||
+      bench.top->de_lost_count_o != 0) {
+    bench.error("kudu_detune_est dropped or lost something");
+  }
+  if (bench.top->il_trip_count_o != 1) bench.error("kudu_interlock trip count not 1");
+  if (!finished) bench.error("the run did not finish");
+
+  std::printf("MEASURED system_pulses=%zu (1 cut by a reset in operation, 2 ran to the end, the last aborted by the "
+              "interlock; one descriptor address for the last three, 2 host rewrites mid-pulse, 1 ignored trigger)\n",
+              plans.size());
+  std::printf("MEASURED system_compared probe_ticks=%ld vsum_samples=%ld llrf_dac_updates=%ld llrf_pin_cycles=%ld "
+              "llrf_monitor_samples=%ld predistort_samples=%ld predistort_cycles=%ld interlock_samples=%ld "
+              "interlock_cycles=%ld lsq_cycles=%ld lsq_records=%ld detune_est_samples=%ld detune_est_records=%ld "
+              "status_records=%ld capture_words=%ld\n",
+              bench.probe_checked, bench.vsum_checked, bench.dac_checked, bench.pin_cycles, bench.mon_checked,
+              bench.pd_checked, bench.pd_cycles, bench.il_samples, bench.il_cycles, bench.lsq_cycles, bench.lsq_records,
+              bench.de_checked, bench.de_records, bench.status_checked, bench.capture_words);
+  std::printf("MEASURED strobe_to_dac_cycles=%d (target <= %d, kudu_llrf adc_delay %d behind kudu_vsum)\n",
+              bench.strobe_to_dac_max, kMaxStrobeToDac, kAdcDelay);
+  std::printf("MEASURED vsum_strobe_to_if_cycles=%d dac_to_predistort_cycles=%d\n", bench.strobe_to_if_max,
+              bench.pd_lat_max);
+  std::printf("MEASURED interlock_trip_index=%d abort_index=%d (model chain %d) interlock_mon_to_zero_cycles=%ld\n",
+              trip_index, abort_index, predicted_index, mon_to_zero);
+  const int errors = bench.errors;
+  const bool real = finished && bench.vsum_checked > 4000 && bench.dac_checked > 4000 && bench.mon_checked > 4000 &&
+                    bench.pd_checked > 4000 && bench.de_checked > 4000 && bench.lsq_records == 3;
+  const bool pass = errors == 0 && real && !ctx->gotError();
+  std::printf("RESULT %s system_bench: errors=%d pulses=%zu vsum=%ld dac=%ld monitor=%ld predistort=%ld "
+              "interlock_samples=%ld lsq_records=%ld detune_est_samples=%ld cycles=%llu\n",
+              pass ? "PASS" : "FAIL", errors, plans.size(), bench.vsum_checked, bench.dac_checked, bench.mon_checked,
+              bench.pd_checked, bench.il_samples, bench.lsq_records, bench.de_checked,
+              static_cast<unsigned long long>(bench.cycle));
+  bench.top->final();
+  kudu_cov::write();
+  return pass ? 0 : 1;
+}
