@@ -21,6 +21,7 @@
 
 #include "Vkudu_tb_system.h"
 #include "axi_mem.h"
+#include "bench_plant.h"
 #include "coverage_write.h"
 #include "host.h"
 #include "kudu_detune_est_model.h"
@@ -29,13 +30,11 @@
 #include "kudu_model.h"
 #include "kudu_predistort_model.h"
 #include "kudu_vsum_model.h"
+#include "llrf_bench.h"
 
 using kudu::Cplx;
 using kudu::Descriptor;
 using kudu::TableEntry;
-using kudu_tb::AxiMasterOut;
-using kudu_tb::AxiMem;
-using kudu_tb::AxiSlaveOut;
 using kudu_tb::Host;
 using kudu_tb::StatusRec;
 
@@ -53,16 +52,13 @@ constexpr int kMaxStrobeToDac = 32;
 constexpr int kPdDepth = 256;
 constexpr int kOrder = 2;                          // kudu_lsq POLY_ORDER of the build
 constexpr uint32_t kStartDelay = 3;
-constexpr int kTrigHighCycles = 6;
 // trig_i high at the edge of cycle p: the two-flop synchronizer shows the edge in p + 2, and
 // busy_o rises the cycle after the accepted trigger (kudu_llrf specification, 8.1).
 constexpr uint64_t kBoundaryAfterTrig = 3;
-constexpr uint64_t kMemBytes = 4ull << 20;
-constexpr double kFullScale = 131072.0;            // 2^(N-1)
-constexpr int kProbeFrac = 16;                     // probe gain, Q2.16 in 20 bits
 constexpr double kTwoPi = 6.283185307179586;
 constexpr double kT = 1e-6;                        // figures in Hz are quoted at one sample per us
 constexpr uint32_t kRdCache = 0x3, kRdProt = 0x2, kWrCache = 0x3, kWrProt = 0x2;
+const kudu_bench::LlrfPins kLlrfPins{true, kStartDelay, kAdcDelay, kRdCache, kRdProt, kWrCache, kWrProt};
 
 // Status flags (kudu_llrf specification, 5.4).
 constexpr uint32_t kFlagDone = 1u << 0;
@@ -80,125 +76,31 @@ constexpr double kTargetField = 0.85;   // flattop field, full-scale units
 constexpr double kLoopGain = 4.0;       // kudu_llrf GAIN table, real
 constexpr uint32_t kLsqRows = 1500;     // kudu_lsq's judged decay window: its specification's 1,500 rows
 
-// Saleh's two-parameter model of a saturating amplifier (A. A. M. Saleh, "Frequency-independent
-// and frequency-dependent nonlinear models of TWT amplifiers", 1981), that paper's TWT fit:
-// A(r) = aa r / (1 + ba r^2), Phi(r) = ap r^2 / (1 + bp r^2).
-constexpr double kSalehAlphaA = 2.1587;
-constexpr double kSalehBetaA = 1.1517;
-constexpr double kSalehAlphaP = 4.0033;
-constexpr double kSalehBetaP = 9.1040;
-
 int64_t sext(uint64_t raw, int width) { return kudu::sign_extend(raw, width); }
 
-int64_t clamp_bits(double value, int width) {
-  const double hi = std::ldexp(1.0, width - 1) - 1;
-  const double lo = -std::ldexp(1.0, width - 1);
-  return static_cast<int64_t>(std::max(lo, std::min(hi, std::floor(value + 0.5))));
-}
-int64_t q_data(double value) { return clamp_bits(value * kFullScale, kDataW); }
-int64_t q_cal(double value) { return clamp_bits(value * std::ldexp(1.0, kDataW - 3), kDataW); }
-int64_t q_gain(double value) { return clamp_bits(value * std::ldexp(1.0, kDataW - 9), kDataW); }
-int64_t e_fmt(double value) { return clamp_bits(value * std::ldexp(1.0, 34), 32); }
-Cplx c_data(cplx value) { return {q_data(value.real()), q_data(value.imag())}; }
-Cplx c_efmt(cplx value) { return {e_fmt(value.real()), e_fmt(value.imag())}; }
+using kudu_bench::c_data;
+using kudu_bench::c_efmt;
+using kudu_bench::clamp_bits;
+using kudu_bench::calibration;
+using kudu_bench::e_fmt;
+using kudu_bench::kFullScale;
+using kudu_bench::klystron;
+using kudu_bench::kProbeFrac;
+using kudu_bench::kSalehAlphaA;
+using kudu_bench::limit_sq;
+using kudu_bench::make_probes;
+using kudu_bench::Probe;
+using kudu_bench::q_cal;
+using kudu_bench::q_data;
+using kudu_bench::q_gain;
+
+std::vector<kudu_pd::Pair> inverse_table(double gain) { return kudu_bench::inverse_table(gain, kPdDepth); }
 double e_val(int64_t code) { return std::ldexp(static_cast<double>(code), -34); }
 cplx to_c(const Cplx& value, double scale) {
   return cplx(static_cast<double>(value.re) * scale, static_cast<double>(value.im) * scale);
 }
-uint64_t limit_sq(double amplitude) {  // a Q1.17 amplitude as a squared limit, LSB 2^-34
-  const uint64_t code = static_cast<uint64_t>(std::llround(amplitude * kFullScale));
-  return code * code;
-}
 std::string cstr(const Cplx& value) {
   return "(" + std::to_string(value.re) + ", " + std::to_string(value.im) + ")";
-}
-
-// ---------------------------------------------------------------------------
-// Klystron and its inverse table
-// ---------------------------------------------------------------------------
-double saleh_amplitude(double amp) { return kSalehAlphaA * amp / (1.0 + kSalehBetaA * amp * amp); }
-double saleh_phase(double amp) { return kSalehAlphaP * amp * amp / (1.0 + kSalehBetaP * amp * amp); }
-
-// Drive code in, output code out (Q1.17 both), rounded and clipped.
-Cplx klystron(const Cplx& drive) {
-  const cplx input = to_c(drive, 1.0 / kFullScale);
-  const double amp = std::abs(input);
-  if (amp == 0.0) return Cplx{};
-  const cplx out = std::polar(saleh_amplitude(amp), std::arg(input) + saleh_phase(amp));
-  return Cplx{clamp_bits(out.real() * kFullScale, kDataW), clamp_bits(out.imag() * kFullScale, kDataW)};
-}
-
-// The inverse table over |u|^2 for a linear chain of gain `gain`: P = r'/r e^(-i Phi(r'))
-// with A(r') = gain r up to the klystron's saturation, r' held at saturation beyond it.
-std::vector<kudu_pd::Pair> inverse_table(double gain) {
-  const double r_sat = 1.0 / std::sqrt(kSalehBetaA);
-  const double a_max = saleh_amplitude(r_sat);
-  std::vector<kudu_pd::Pair> table(kPdDepth);
-  for (int j = 0; j < kPdDepth; ++j) {
-    cplx corr;
-    if (j == 0) {
-      corr = gain / kSalehAlphaA;  // the small-signal limit
-    } else {
-      const double amp = std::sqrt(static_cast<double>(j) / kPdDepth);
-      const double target = gain * amp;
-      double r_in = r_sat;
-      if (target < a_max) {
-        const double disc = kSalehAlphaA * kSalehAlphaA - 4.0 * kSalehBetaA * target * target;
-        r_in = (kSalehAlphaA - std::sqrt(disc)) / (2.0 * kSalehBetaA * target);
-      }
-      corr = std::polar(r_in / amp, -saleh_phase(r_in));
-    }
-    const double one = std::ldexp(1.0, kDataW - 3);
-    table[j] = {clamp_bits(corr.real() * one, kDataW), clamp_bits(corr.imag() * one, kDataW)};
-  }
-  return table;
-}
-
-// ---------------------------------------------------------------------------
-// Probes and their calibration
-// ---------------------------------------------------------------------------
-struct Probe {
-  int64_t gain_re = 0, gain_im = 0;  // Q2.16
-  int64_t off_re = 0, off_im = 0;    // Q1.17
-  cplx gain() const { return cplx(std::ldexp(static_cast<double>(gain_re), -kProbeFrac),
-                                  std::ldexp(static_cast<double>(gain_im), -kProbeFrac)); }
-};
-
-// The probes' IF samples of one tick from the cavity field v (Q1.17): p = G v + o, up-converted.
-void make_probes(const Probe probes[kNumCh], const Cplx& field, int phase, int64_t out[kNumCh]) {
-  for (int c = 0; c < kNumCh; ++c) {
-    const __int128 re = static_cast<__int128>(probes[c].gain_re) * field.re -
-                        static_cast<__int128>(probes[c].gain_im) * field.im;
-    const __int128 im = static_cast<__int128>(probes[c].gain_re) * field.im +
-                        static_cast<__int128>(probes[c].gain_im) * field.re;
-    const int64_t p_re =
-        kudu_vsum::sat_to(kudu_vsum::round_half_up(re, kProbeFrac) + probes[c].off_re, kDataW, nullptr);
-    const int64_t p_im =
-        kudu_vsum::sat_to(kudu_vsum::round_half_up(im, kProbeFrac) + probes[c].off_im, kDataW, nullptr);
-    out[c] = kudu_vsum::upconvert(p_re, p_im, phase, kDataW);
-  }
-}
-
-// K_c = 1 / (n G_c) for the enabled channels, B = -sum K_c o_c (with the quantized K).
-kudu_vsum::Set calibration(const Probe probes[kNumCh], uint32_t ch_en) {
-  kudu_vsum::Set set;
-  set.ch_en = ch_en;
-  int enabled = 0;
-  for (int c = 0; c < kNumCh; ++c) enabled += (ch_en >> c) & 1u;
-  cplx offset(0.0, 0.0);
-  for (int c = 0; c < kNumCh; ++c) {
-    const cplx coef = 1.0 / (probes[c].gain() * static_cast<double>(std::max(enabled, 1)));
-    set.coef[c].re = clamp_bits(std::ldexp(coef.real(), kudu_vsum::kCoefFrac), kudu_vsum::kCoefW);
-    set.coef[c].im = clamp_bits(std::ldexp(coef.imag(), kudu_vsum::kCoefFrac), kudu_vsum::kCoefW);
-    if ((ch_en >> c) & 1u) {
-      const cplx quant(std::ldexp(static_cast<double>(set.coef[c].re), -kudu_vsum::kCoefFrac),
-                       std::ldexp(static_cast<double>(set.coef[c].im), -kudu_vsum::kCoefFrac));
-      offset += quant * cplx(static_cast<double>(probes[c].off_re), static_cast<double>(probes[c].off_im));
-    }
-  }
-  set.offset_re = clamp_bits(-offset.real(), kudu_vsum::kOffW);
-  set.offset_im = clamp_bits(-offset.imag(), kudu_vsum::kOffW);
-  return set;
 }
 
 // What the probe chain does to the field the detectors see, for the accuracy bounds (derived
@@ -414,13 +316,10 @@ struct PdWrite {
   uint64_t data = 0;
 };
 
-class Bench {
+class Bench : public kudu_bench::LlrfBench<Vkudu_tb_system> {
  public:
   Bench(VerilatedContext* ctx, uint32_t seed)
-      : ctx_(ctx),
-        top(new Vkudu_tb_system{ctx}),
-        mem(kMemBytes, seed * 7919u + 11u, 8),
-        host(mem, seed * 104729u + 3u),
+      : LlrfBench(ctx, seed, kLlrfPins, 2000000, 30),
         llrf_model(kudu::Config{kDataW, kStateW}),
         vsum_model(kDataW),
         pd_model(kudu_pd::Params{kDataW, kPdDepth}),
@@ -429,48 +328,6 @@ class Bench {
         cavity_rtl(kudu::Config{kDataW, kStateW}),
         cavity_model(kudu::Config{kDataW, kStateW}),
         rng(seed) {}
-
-  void error(const std::string& what) {
-    ++errors;
-    if (errors <= 30) std::printf("ERROR cycle %llu: %s\n", static_cast<unsigned long long>(cycle), what.c_str());
-  }
-
-  // One clock cycle: inputs, AXI slave, observation and both chains, rising edge.
-  void step() {
-    if (cycle >= watchdog_limit) {
-      error("watchdog: the run passed its budget of " + std::to_string(watchdog_limit) + " cycles");
-      throw std::runtime_error("watchdog");
-    }
-    if (trig && cycle >= trig_off_at) trig = false;
-    irq_ack = ack_pending && cycle == ack_at;
-    if (irq_ack) ack_pending = false;
-    pd_in_ = PdWrite{};
-    pd_wr_valid_ = false;
-    if (!pd_queue_.empty()) {
-      pd_in_ = pd_queue_.front();
-      pd_wr_valid_ = !pd_in_.commit;
-      pd_queue_.pop_front();
-    }
-    host.tick(cycle);
-    const AxiSlaveOut& slave = mem.drive(cycle);
-    apply_inputs(slave);
-    top->clk_i = 0;
-    top->eval();
-    mem.observe(cycle, read_master(), !rst_n);
-    if (rst_n) monitor();
-    top->clk_i = 1;
-    top->eval();
-    ctx_->timeInc(1);
-    ++cycle;
-    if (ctx_->gotError() || ctx_->gotFinish()) {
-      error("RTL assertion failed or $stop/$finish reached (see above)");
-      throw std::runtime_error("RTL assertion");
-    }
-  }
-
-  void run(uint64_t cycles) {
-    for (uint64_t count = 0; count < cycles; ++count) step();
-  }
 
   void reset() {
     rst_n = false;
@@ -551,13 +408,10 @@ class Bench {
     }
     if (host.rewrite_busy()) error(plan.name + ": the descriptor rewrite had not landed by the trigger");
     if (!pd_queue_.empty()) error(plan.name + ": the predistorter table had not been written by the trigger");
-    mem.set_attrs(kRdCache, kRdProt, kWrCache, kWrProt);
-    cfg_desc_addr = static_cast<uint32_t>(plan.addr);
+    raise_trigger(plan.addr);
     plan.trig_cycle = cycle;
     plan.boundary_cycle = cycle + kBoundaryAfterTrig;
     plan.pulse_count = ++accepted;
-    trig = true;
-    trig_off_at = cycle + kTrigHighCycles;
     running = &plan;
     model_pulse = &plan;
     model_boundary_cycle = plan.boundary_cycle;
@@ -573,7 +427,7 @@ class Bench {
   // A trigger during a pulse: kudu_llrf ignores and counts it.
   void ignored_trigger(PulsePlan& plan) {
     trig = true;
-    trig_off_at = cycle + kTrigHighCycles;
+    trig_off_at = cycle + kudu_bench::kTrigHighCycles;
     ++plan.ignored_trigs;
   }
 
@@ -597,16 +451,8 @@ class Bench {
   void make_pulse(PulsePlan& plan, cplx target, uint32_t fill, uint32_t flat, uint32_t decay) {
     const uint32_t n_tab = fill + flat;
     const uint32_t n_all = n_tab + decay;
-    const uint64_t cap_bytes = 8ull * (n_all + 8);
-    const uint64_t ucap = host.alloc(cap_bytes, 64);
-    const uint64_t vcap = host.alloc(cap_bytes, 64);
-    plan.status_base = host.alloc(32, 32);
-    mem.allow_writes(ucap, ucap + cap_bytes);
-    mem.allow_writes(vcap, vcap + cap_bytes);
-    mem.allow_writes(plan.status_base, plan.status_base + 32);
-    host.fill_canary(ucap, n_all + 8);
-    host.fill_canary(vcap, n_all + 8);
-    host.fill_canary(plan.status_base, Host::kStatusWords);
+    const Captures caps = alloc_captures(n_all);
+    plan.status_base = alloc_status();
 
     const cplx pole = std::exp(cplx(-e_val(kWHalfT), e_val(plan.cavity_dw)));
     const cplx f_coef = to_c(c_efmt(kCavityF), std::ldexp(1.0, -34));
@@ -624,13 +470,9 @@ class Bench {
       gain_tab.push_back({q_gain(kLoopGain), 0});
       drive_prev = to_c(ff_code, plan.chain_gain / kFullScale);
     }
-    const uint64_t bytes = 8ull * n_tab;
-    const uint64_t sp_base = host.alloc(bytes, 8);
-    const uint64_t gain_base = host.alloc(bytes, 8);
-    const uint64_t ff_base = host.alloc(bytes, 8);
-    host.write_table(sp_base, sp);
-    host.write_table(gain_base, gain_tab);
-    host.write_table(ff_base, ff);
+    const uint64_t sp_base = place_table(sp);
+    const uint64_t gain_base = place_table(gain_tab);
+    const uint64_t ff_base = place_table(ff);
 
     Descriptor& desc = plan.desc;
     desc.tag = host.new_tag();
@@ -646,8 +488,8 @@ class Bench {
     desc.sp_base = static_cast<uint32_t>(sp_base);
     desc.gain_base = static_cast<uint32_t>(gain_base);
     desc.ff_base = static_cast<uint32_t>(ff_base);
-    desc.ucap_base = static_cast<uint32_t>(ucap);
-    desc.vcap_base = static_cast<uint32_t>(vcap);
+    desc.ucap_base = static_cast<uint32_t>(caps.ucap);
+    desc.vcap_base = static_cast<uint32_t>(caps.vcap);
     desc.status_base = static_cast<uint32_t>(plan.status_base);
     desc.c = {q_cal(1.0), 0};  // the sum is calibrated already
     desc.d = {q_cal(1.0), 0};
@@ -664,10 +506,6 @@ class Bench {
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  VerilatedContext* ctx_;
-  std::unique_ptr<Vkudu_tb_system> top;
-  AxiMem mem;
-  Host host;
   kudu::Model llrf_model;
   kudu_vsum::Model vsum_model;
   kudu_pd::Predistort pd_model;
@@ -686,24 +524,12 @@ class Bench {
   kudu_il::Cfg il_shadow;
   bool pd_bypass = false;
 
-  uint64_t cycle = 0;
-  uint64_t watchdog_limit = 2000000;
-  bool rst_n = false;
   uint64_t reset_release = 0;
-  bool trig = false;
-  uint64_t trig_off_at = 0;
-  bool irq_ack = false, ack_pending = false, irq_prev = false;
-  uint64_t ack_at = 0;
-  uint32_t cfg_desc_addr = 0;
   int accepted = 0;
-  int irqs = 0;
   PulsePlan* running = nullptr;      // RTL side: from the trigger to busy_o falling
   PulsePlan* model_pulse = nullptr;  // model chain: from the trigger on
   uint64_t model_boundary_cycle = ~0ull;
-  bool busy_prev = false;
 
-  bool seen_strobe = false;
-  uint64_t last_strobe = 0;
   long rtl_ticks = 0, model_ticks = 0;
   int64_t ch_data[kNumCh] = {};
   int load_countdown = 0;
@@ -733,7 +559,6 @@ class Bench {
   uint64_t last_rtl_update = 0;
 
   // Figures.
-  int errors = 0;
   long probe_checked = 0, vsum_checked = 0, dac_checked = 0, pin_cycles = 0, mon_checked = 0;
   long pd_checked = 0, pd_cycles = 0, il_samples = 0, il_cycles = 0, lsq_cycles = 0, lsq_records = 0;
   long de_checked = 0, de_records = 0, status_checked = 0, capture_words = 0, boundaries = 0;
@@ -742,19 +567,18 @@ class Bench {
   int pd_lat_min = 1 << 30, pd_lat_max = -1;
 
  private:
-  void apply_inputs(const AxiSlaveOut& slave) {
-    top->rst_ni = rst_n;
-    top->cfg_enable_i = 1;
-    top->cfg_irq_en_i = 1;
-    top->cfg_desc_addr_i = cfg_desc_addr;
-    top->cfg_start_delay_i = kStartDelay;
-    top->cfg_rd_cache_i = kRdCache;
-    top->cfg_rd_prot_i = kRdProt;
-    top->cfg_wr_cache_i = kWrCache;
-    top->cfg_wr_prot_i = kWrProt;
-    top->cfg_adc_delay_i = kAdcDelay;
-    top->trig_i = trig;
-    top->irq_ack_i = irq_ack;
+  // The predistorter's write port takes one queued write a cycle.
+  void before_cycle() override {
+    pd_in_ = PdWrite{};
+    pd_wr_valid_ = false;
+    if (!pd_queue_.empty()) {
+      pd_in_ = pd_queue_.front();
+      pd_wr_valid_ = !pd_in_.commit;
+      pd_queue_.pop_front();
+    }
+  }
+
+  void drive_inputs() override {
     uint32_t vsum_words[kudu_vsum::kCfgWords];
     kudu_vsum::pack_cfg(vsum_shadow, vsum_words);
     for (int word = 0; word < kudu_vsum::kCfgWords; ++word) top->vsum_cfg_i[word] = vsum_words[word];
@@ -773,70 +597,9 @@ class Bench {
     kudu_il::pack_cfg(il_shadow, il_words);
     for (int word = 0; word < kudu_il::kCfgWords; ++word) top->il_cfg_i[word] = il_words[word];
     top->il_clear_i = 0;
-    top->aw_ready_i = slave.aw_ready;
-    top->w_ready_i = slave.w_ready;
-    top->b_valid_i = slave.b_valid;
-    top->b_id_i = slave.b_id;
-    top->b_resp_i = slave.b_resp;
-    top->ar_ready_i = slave.ar_ready;
-    top->r_valid_i = slave.r_valid;
-    top->r_id_i = slave.r_id;
-    top->r_data_i = slave.r_data;
-    top->r_resp_i = slave.r_resp;
-    top->r_last_i = slave.r_last;
   }
 
-  void drive_channels() {
-    uint32_t words[5] = {0, 0, 0, 0, 0};
-    for (int c = 0; c < kNumCh; ++c) {
-      const uint64_t raw = static_cast<uint64_t>(ch_data[c]) & ((1u << kDataW) - 1);
-      for (int bit = 0; bit < kDataW; ++bit) {
-        const int pos = c * kDataW + bit;
-        if ((raw >> bit) & 1u) words[pos / 32] |= 1u << (pos % 32);
-      }
-    }
-    for (int word = 0; word < 5; ++word) top->ch_data_i[word] = words[word];
-  }
-
-  AxiMasterOut read_master() const {
-    AxiMasterOut master;
-    master.aw_valid = top->aw_valid_o;
-    master.aw_id = top->aw_id_o;
-    master.aw_addr = top->aw_addr_o;
-    master.aw_len = top->aw_len_o;
-    master.aw_size = top->aw_size_o;
-    master.aw_burst = top->aw_burst_o;
-    master.aw_lock = top->aw_lock_o;
-    master.aw_cache = top->aw_cache_o;
-    master.aw_prot = top->aw_prot_o;
-    master.aw_qos = top->aw_qos_o;
-    master.w_valid = top->w_valid_o;
-    master.w_data = top->w_data_o;
-    master.w_strb = top->w_strb_o;
-    master.w_last = top->w_last_o;
-    master.b_ready = top->b_ready_o;
-    master.ar_valid = top->ar_valid_o;
-    master.ar_id = top->ar_id_o;
-    master.ar_addr = top->ar_addr_o;
-    master.ar_len = top->ar_len_o;
-    master.ar_size = top->ar_size_o;
-    master.ar_burst = top->ar_burst_o;
-    master.ar_lock = top->ar_lock_o;
-    master.ar_cache = top->ar_cache_o;
-    master.ar_prot = top->ar_prot_o;
-    master.ar_qos = top->ar_qos_o;
-    master.r_ready = top->r_ready_o;
-    return master;
-  }
-
-  static int64_t lane(const uint32_t* words, int c) {
-    uint64_t raw = 0;
-    for (int bit = 0; bit < kDataW; ++bit) {
-      const int pos = c * kDataW + bit;
-      if ((words[pos / 32] >> (pos % 32)) & 1u) raw |= uint64_t{1} << bit;
-    }
-    return sext(raw, kDataW);
-  }
+  void drive_channels() { kudu_bench::drive_probe_pins(*top, ch_data); }
 
   bool boundary_now() const { return cycle == model_boundary_cycle; }
 
@@ -856,8 +619,6 @@ class Bench {
     top->eval();
     ++rtl_ticks;
     model_tick();
-    last_strobe = cycle;
-    seen_strobe = true;
   }
 
   void model_tick() {
@@ -917,7 +678,7 @@ class Bench {
   // ---------------------------------------------------------------------------
   // Per cycle
   // ---------------------------------------------------------------------------
-  void monitor() {
+  void monitor() override {
     if (top->adc_strobe_o) on_strobe();
 
     // The boundary strobe: busy_o's rising edge, at the cycle the spec gives after the trigger.
@@ -961,7 +722,7 @@ class Bench {
     }
     if (cycle == model_zero_at) model_dac = Cplx{};
     const bool rtl_update = top->dac_update_o;
-    const Cplx rtl_dac{sext(top->dac_i_o, kDataW), sext(top->dac_q_o, kDataW)};
+    const Cplx rtl_dac = kudu_bench::dac_pins(*top);
     ++pin_cycles;
     if (rtl_update != model_update) {
       error(std::string("dac_update_o ") + (rtl_update ? "high" : "low") + ", the model chain's " +
@@ -1040,8 +801,8 @@ class Bench {
               static_cast<int>(top->vsum_mon_phase_o) == sample.phase && (top->vsum_mon_sat_o != 0) == sample.sat &&
               (top->vsum_sat_o != 0) == want.sat && static_cast<int>(top->vsum_sat_count_o) == want.sat_count;
     for (int c = 0; c < kNumCh; ++c) {
-      ok = ok && lane(top->vsum_ch_i_o.data(), c) == sample.ch_i[c] &&
-           lane(top->vsum_ch_q_o.data(), c) == sample.ch_q[c];
+      ok = ok && kudu_bench::probe_lane(top->vsum_ch_i_o.data(), c) == sample.ch_i[c] &&
+           kudu_bench::probe_lane(top->vsum_ch_q_o.data(), c) == sample.ch_q[c];
     }
     if (!ok) {
       error("tick " + std::to_string(want.tick) + ": kudu_vsum if_o " + std::to_string(got_if) + " sum (" +
@@ -1314,14 +1075,6 @@ class Bench {
         running = nullptr;
       }
     }
-    const bool irq = top->irq_o;
-    if (irq && !irq_prev) {
-      ++irqs;
-      ack_pending = true;
-      ack_at = cycle + 3;
-    }
-    irq_prev = irq;
-    busy_prev = busy;
   }
 
   void end_pulse(PulsePlan& plan) {
@@ -1527,12 +1280,8 @@ void judge_de(Bench& bench, const PulsePlan& plan) {
 }  // namespace
 
 int main(int argc, char** argv) {
-  auto ctx = std::make_unique<VerilatedContext>();
-  ctx->commandArgs(argc, argv);
-  kudu_cov::arm(ctx.get());
-  ctx->fatalOnError(false);
-  const char* seed_arg = ctx->commandArgsPlusMatch("seed=");
-  const uint32_t seed = (seed_arg && *seed_arg) ? static_cast<uint32_t>(std::stoul(std::string(seed_arg).substr(6))) : 1u;
+  auto ctx = kudu_bench::open_context(argc, argv);
+  const uint32_t seed = kudu_bench::seed_plusarg(ctx.get());
 
   Bench bench(ctx.get(), seed);
   std::deque<PulsePlan> plans;
@@ -1615,11 +1364,9 @@ int main(int argc, char** argv) {
     // A pulse from its own descriptor, cut by rst_ni in its fill; then one descriptor address
     // for the rest: the first version placed, the later ones rewritten by the host with the tag
     // protocol while the pulse before runs.
-    cut->addr = bench.host.alloc(128, 128);
-    bench.host.place_descriptor(cut->addr, cut->desc, bench.cycle);
-    const uint64_t desc_addr = bench.host.alloc(128, 128);
+    cut->addr = bench.place_descriptor(cut->desc);
+    const uint64_t desc_addr = bench.place_descriptor(first->desc);
     first->addr = second->addr = third->addr = desc_addr;
-    bench.host.place_descriptor(desc_addr, first->desc, bench.cycle);
     bench.vsum_shadow = first->vsum_set;
     bench.lsq_shadow = first->lsq;
     bench.de_shadow = first->de_cfg;

@@ -11,7 +11,8 @@ system_bench_bin_RTL := $(call system_uniq,$(shell cat $(addprefix rtl/,$(addsuf
 system_bench_bin_CPP := tb/system/system_bench.cpp tb/top/axi_mem.cpp tb/top/host.cpp tb/model/kudu_model.cpp \
   tb/model/kudu_vsum_model.cpp tb/model/kudu_predistort_model.cpp tb/model/kudu_interlock_model.cpp \
   tb/model/kudu_lsq_model.cpp tb/model/kudu_detune_est_model.cpp
-system_bench_bin_VFLAGS := -GSAMPLE_DIV=128
+system_bench_bin_VFLAGS := -GSAMPLE_DIV=128 +incdir+tb/bench -CFLAGS -I$(CURDIR)/tb/bench
+$(BUILD)/v/system_bench_bin/V$(system_bench_bin_TOP): tb/bench/llrf_bench.h tb/bench/bench_plant.h tb/bench/kudu_tb_llrf_ports.svh
 RUNS += system_bench
 system_bench_DEPS = $(BIN_system_bench_bin)
 system_bench_CMD = $(BIN_system_bench_bin) $(VRUN_ARGS) +verilator+seed+131 +seed=131

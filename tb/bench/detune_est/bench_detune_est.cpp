@@ -26,13 +26,15 @@
 #include "host.h"
 #include "kudu_detune_est_model.h"
 #include "kudu_model.h"
+#include "llrf_bench.h"
 
 using kudu::Cplx;
 using kudu::Descriptor;
-using kudu_tb::AxiMasterOut;
-using kudu_tb::AxiMem;
-using kudu_tb::AxiSlaveOut;
-using kudu_tb::Host;
+using kudu_bench::c_data;
+using kudu_bench::c_efmt;
+using kudu_bench::e_fmt;
+using kudu_bench::q_cal;
+using kudu_bench::q_data;
 
 namespace {
 
@@ -41,9 +43,6 @@ namespace de = kudu_detune_est;
 constexpr int kDataW = 18;
 constexpr int kStateW = 32;
 constexpr int kAdcDelay = 0;
-constexpr int kTrigHighCycles = 6;
-constexpr int kBusyRiseLimit = 12;
-constexpr uint64_t kMemBytes = 4ull << 20;
 constexpr double kTwoPi = 6.283185307179586;
 constexpr double kT = 1e-6;                        // sample period the figures are quoted at
 constexpr int64_t kTeslaWHalfT = 23423913;         // 2 pi 217 Hz 1 us, E format
@@ -54,22 +53,7 @@ constexpr uint32_t kFlagErrors = 0x3FFEu;
 
 int64_t sext(uint64_t raw, int width) { return kudu::sign_extend(raw, width); }
 
-int64_t clamp_bits(double value, int width) {
-  const double hi = std::ldexp(1.0, width - 1) - 1;
-  const double lo = -std::ldexp(1.0, width - 1);
-  return static_cast<int64_t>(std::max(lo, std::min(hi, std::floor(value + 0.5))));
-}
-int64_t q_data(double value) { return clamp_bits(value * std::ldexp(1.0, kDataW - 1), kDataW); }
-int64_t q_cal(double value) { return clamp_bits(value * std::ldexp(1.0, kDataW - 3), kDataW); }
-int64_t e_fmt(double value) { return clamp_bits(value * std::ldexp(1.0, 34), 32); }
-Cplx c_data(std::complex<double> value) { return {q_data(value.real()), q_data(value.imag())}; }
-Cplx c_efmt(std::complex<double> value) { return {e_fmt(value.real()), e_fmt(value.imag())}; }
-
-struct LlrfExpect {
-  uint64_t strobe = 0;
-  long tick = 0;
-  kudu::TickOut out;
-};
+using LlrfExpect = kudu_bench::ModelTick;
 
 struct EstExpect {
   long c0 = 0;
@@ -97,48 +81,11 @@ struct PulsePlan {
   de::Record record;
 };
 
-class Bench {
+class Bench : public kudu_bench::LlrfBench<Vkudu_tb_detune_est_bench> {
  public:
   Bench(VerilatedContext* ctx, uint32_t seed)
-      : ctx_(ctx),
-        top(new Vkudu_tb_detune_est_bench{ctx}),
-        mem(kMemBytes, seed * 7919u + 11u, 8),
-        host(mem, seed * 104729u + 3u),
+      : LlrfBench(ctx, seed, kudu_bench::LlrfPins{true, kStartDelay, kAdcDelay}, 4000000),
         llrf_model(kudu::Config{kDataW, kStateW}) {}
-
-  void error(const std::string& what) {
-    ++errors;
-    if (errors <= 25) std::printf("ERROR cycle %llu: %s\n", static_cast<unsigned long long>(cycle), what.c_str());
-  }
-
-  void step() {
-    if (cycle >= watchdog_limit) {
-      error("watchdog: the run passed its budget of " + std::to_string(watchdog_limit) + " cycles");
-      throw std::runtime_error("watchdog");
-    }
-    if (trig && cycle >= trig_off_at) trig = false;
-    irq_ack = ack_pending && cycle == ack_at;
-    if (irq_ack) ack_pending = false;
-    host.tick(cycle);
-    const AxiSlaveOut& slave = mem.drive(cycle);
-    apply_inputs(slave);
-    top->clk_i = 0;
-    top->eval();
-    mem.observe(cycle, read_master(), !rst_n);
-    monitor();
-    top->clk_i = 1;
-    top->eval();
-    ctx_->timeInc(1);
-    ++cycle;
-    if (ctx_->gotError() || ctx_->gotFinish()) {
-      error("RTL assertion failed or $stop/$finish reached (see above)");
-      throw std::runtime_error("RTL assertion");
-    }
-  }
-
-  void run(uint64_t cycles) {
-    for (uint64_t count = 0; count < cycles; ++count) step();
-  }
 
   void reset() {
     rst_n = false;
@@ -151,25 +98,14 @@ class Bench {
     run(3ull * div);
   }
 
-  void goto_mid() {
-    const uint64_t stop = cycle + 3ull * div;
-    while (!(seen_strobe && cycle == last_strobe + div / 2)) {
-      if (cycle >= stop) throw std::runtime_error("no strobe");
-      step();
-    }
-  }
-
   // Trigger mid-sample: busy_o rises (the boundary) before the next tick, after
   // every monitor sample of the previous pulse, so the model chain takes the
   // boundary here.
   void trigger(PulsePlan& plan) {
     goto_mid();
     de_shadow = plan.cfg;
-    cfg_desc_addr = static_cast<uint32_t>(plan.addr);
-    mem.set_attrs(kRdCache, kRdProt, kWrCache, kWrProt);
+    raise_trigger(plan.addr);
     plan.trig_cycle = cycle;
-    trig = true;
-    trig_off_at = cycle + kTrigHighCycles;
     running = &plan;
     model_pulse = &plan;
     de_model.boundary(de_shadow);
@@ -192,9 +128,7 @@ class Bench {
     PulsePlan plan;
     plan.name = name;
     plan.detune_hz = detune_hz;
-    plan.status_base = host.alloc(32, 32);
-    mem.allow_writes(plan.status_base, plan.status_base + 32);
-    host.fill_canary(plan.status_base, Host::kStatusWords);
+    plan.status_base = alloc_status();
 
     const Cplx f_code = c_efmt(std::polar(5.0e-2, 0.25));
     const std::complex<double> f_coef(std::ldexp(static_cast<double>(f_code.re), -34),
@@ -211,8 +145,7 @@ class Bench {
       ff.push_back(c_data((target - pole * prev) / f_coef));
       prev = target;
     }
-    const uint64_t ff_base = host.alloc(8ull * std::max<size_t>(ff.size(), 1), 8);
-    host.write_table(ff_base, ff);
+    const uint64_t ff_base = place_table(ff);
 
     Descriptor desc;
     desc.tag = host.new_tag();
@@ -236,8 +169,7 @@ class Bench {
     desc.fill_slope = 0;
     desc.flat_slope = 0;
     plan.desc = desc;
-    plan.addr = host.alloc(128, 128);
-    host.place_descriptor(plan.addr, desc, cycle);
+    plan.addr = place_descriptor(desc);
     plan.tables = host.read_tables(desc);
 
     plan.cfg.mag_min_sq = kSixteenthSq;  // mask below 1/16 of full scale
@@ -248,101 +180,27 @@ class Bench {
   }
 
   static constexpr uint32_t kStartDelay = 3;
-  static constexpr uint32_t kRdCache = 0x3, kRdProt = 0x2, kWrCache = 0x3, kWrProt = 0x2;
-
-  VerilatedContext* ctx_;
-  std::unique_ptr<Vkudu_tb_detune_est_bench> top;
-  AxiMem mem;
-  Host host;
   kudu::Model llrf_model;
   de::Model de_model;
   de::Cfg de_shadow{};
 
-  int div = 128;
-  uint64_t cycle = 0;
-  uint64_t watchdog_limit = 4000000;
-  bool rst_n = false;
-  bool trig = false;
-  uint64_t trig_off_at = 0;
-  bool irq_ack = false, ack_pending = false, irq_prev = false;
-  uint64_t ack_at = 0;
-  uint32_t cfg_desc_addr = 0;
   PulsePlan* running = nullptr;
   PulsePlan* model_pulse = nullptr;
-  bool busy_prev = false;
-  bool seen_strobe = false;
-  uint64_t last_strobe = 0;
   long model_ticks = 0;
 
-  std::deque<LlrfExpect> mon_q;
   std::deque<EstExpect> est_q;
   std::deque<RecExpect> rec_q;
   std::deque<uint64_t> rtl_mon_cycles;
 
-  int errors = 0;
-  long mon_checked = 0, est_checked = 0, rec_checked = 0;
+  long est_checked = 0, rec_checked = 0;
   long latency_min = 1L << 40, latency_max = -1, done_min = 1L << 40, done_max = -1;
   int boundaries = 0;
 
  private:
-  void apply_inputs(const AxiSlaveOut& slave) {
-    top->rst_ni = rst_n;
-    top->cfg_enable_i = 1;
-    top->cfg_irq_en_i = 1;
-    top->cfg_desc_addr_i = cfg_desc_addr;
-    top->cfg_start_delay_i = kStartDelay;
-    top->cfg_rd_cache_i = kRdCache;
-    top->cfg_rd_prot_i = kRdProt;
-    top->cfg_wr_cache_i = kWrCache;
-    top->cfg_wr_prot_i = kWrProt;
-    top->cfg_adc_delay_i = kAdcDelay;
-    top->trig_i = trig;
-    top->irq_ack_i = irq_ack;
+  void drive_inputs() override {
     uint32_t words[de::kCfgWords];
     de::pack_cfg(de_shadow, words);
     for (int word = 0; word < de::kCfgWords; ++word) top->de_cfg_i[word] = words[word];
-    top->aw_ready_i = slave.aw_ready;
-    top->w_ready_i = slave.w_ready;
-    top->b_valid_i = slave.b_valid;
-    top->b_id_i = slave.b_id;
-    top->b_resp_i = slave.b_resp;
-    top->ar_ready_i = slave.ar_ready;
-    top->r_valid_i = slave.r_valid;
-    top->r_id_i = slave.r_id;
-    top->r_data_i = slave.r_data;
-    top->r_resp_i = slave.r_resp;
-    top->r_last_i = slave.r_last;
-  }
-
-  AxiMasterOut read_master() const {
-    AxiMasterOut master;
-    master.aw_valid = top->aw_valid_o;
-    master.aw_id = top->aw_id_o;
-    master.aw_addr = top->aw_addr_o;
-    master.aw_len = top->aw_len_o;
-    master.aw_size = top->aw_size_o;
-    master.aw_burst = top->aw_burst_o;
-    master.aw_lock = top->aw_lock_o;
-    master.aw_cache = top->aw_cache_o;
-    master.aw_prot = top->aw_prot_o;
-    master.aw_qos = top->aw_qos_o;
-    master.w_valid = top->w_valid_o;
-    master.w_data = top->w_data_o;
-    master.w_strb = top->w_strb_o;
-    master.w_last = top->w_last_o;
-    master.b_ready = top->b_ready_o;
-    master.ar_valid = top->ar_valid_o;
-    master.ar_id = top->ar_id_o;
-    master.ar_addr = top->ar_addr_o;
-    master.ar_len = top->ar_len_o;
-    master.ar_size = top->ar_size_o;
-    master.ar_burst = top->ar_burst_o;
-    master.ar_lock = top->ar_lock_o;
-    master.ar_cache = top->ar_cache_o;
-    master.ar_prot = top->ar_prot_o;
-    master.ar_qos = top->ar_qos_o;
-    master.r_ready = top->r_ready_o;
-    return master;
   }
 
   // The model chain's tick: kudu_llrf's model; a monitor sample goes to the
@@ -380,38 +238,15 @@ class Bench {
     ++model_ticks;
   }
 
-  void monitor() {
-    if (!rst_n) return;
-    const bool busy = top->busy_o;
-    if (top->adc_strobe_o) {
-      model_tick();
-      last_strobe = cycle;
-      seen_strobe = true;
-    }
+  void monitor() override {
+    if (top->adc_strobe_o) model_tick();
     if (top->boundary_o) ++boundaries;
 
-    if (top->mon_valid_o) {
-      rtl_mon_cycles.push_back(cycle);
-      if (mon_q.empty()) {
-        error("kudu_llrf monitor sample the model does not have");
-      } else {
-        const LlrfExpect want = mon_q.front();
-        mon_q.pop_front();
-        const kudu::TickOut& out = want.out;
-        const Cplx mon_v{sext(top->mon_v_i_o, kDataW), sext(top->mon_v_q_o, kDataW)};
-        const Cplx mon_u{sext(top->mon_u_i_o, kDataW), sext(top->mon_u_q_o, kDataW)};
-        ++mon_checked;
-        if (mon_v != out.mon_v || mon_u != out.mon_u || static_cast<int>(top->mon_index_o) != out.mon_index ||
-            static_cast<int>(top->mon_phase_o) != out.mon_phase || (top->mon_first_o != 0) != out.mon_first ||
-            (top->mon_last_o != 0) != out.mon_last) {
-          error("tick " + std::to_string(want.tick) + ": kudu_llrf monitor sample " +
-                std::to_string(top->mon_index_o) + " v (" + std::to_string(mon_v.re) + ", " +
-                std::to_string(mon_v.im) + ") differs from the model's " + std::to_string(out.mon_index) + " (" +
-                std::to_string(out.mon_v.re) + ", " + std::to_string(out.mon_v.im) + ")");
-        }
-        const long c0_model = static_cast<long>(want.strobe) + kudu::ctrl_latency(kAdcDelay) + 1;
-        if (static_cast<long>(cycle) != c0_model) error("monitor sample not at strobe + L + 1");
-      }
+    if (top->mon_valid_o) rtl_mon_cycles.push_back(cycle);
+    LlrfExpect want;
+    if (check_monitor_sample(&want)) {
+      const long c0_model = static_cast<long>(want.strobe) + kudu::ctrl_latency(kAdcDelay) + 1;
+      if (static_cast<long>(cycle) != c0_model) error("monitor sample not at strobe + L + 1");
     }
 
     if (top->est_valid_o) check_est();
@@ -425,34 +260,16 @@ class Bench {
     if (de::unpack_cfg(words) != expected_active) error("kudu_detune_est active set differs from the boundary's");
     if (top->boundary_o) expected_active = de_shadow;
 
-    if (running != nullptr) {
-      if (!running->started) {
-        if (busy) {
-          running->started = true;
-          if (!top->boundary_o) error("busy_o rose without the boundary strobe");
-          if (cycle - running->trig_cycle > kBusyRiseLimit) error("busy_o rose late");
-        } else if (cycle - running->trig_cycle > kBusyRiseLimit) {
-          error("trigger not taken");
-          throw std::runtime_error("trigger not taken");
-        }
-      } else if (!busy && busy_prev) {
-        running->ended = true;
-        const uint32_t flags = top->status_flags_o;
-        if ((flags & kFlagDone) == 0 || (flags & kFlagErrors) != 0) {
-          char text[96];
-          std::snprintf(text, sizeof text, "%s ended with status flags 0x%08x", running->name.c_str(), flags);
-          error(text);
-        }
-        running = nullptr;
+    if (pulse_edge(running) == kudu_bench::BusyEdge::Fell) {
+      running->ended = true;
+      const uint32_t flags = top->status_flags_o;
+      if ((flags & kFlagDone) == 0 || (flags & kFlagErrors) != 0) {
+        char text[96];
+        std::snprintf(text, sizeof text, "%s ended with status flags 0x%08x", running->name.c_str(), flags);
+        error(text);
       }
+      running = nullptr;
     }
-    const bool irq = top->irq_o;
-    if (irq && !irq_prev) {
-      ack_pending = true;
-      ack_at = cycle + 3;
-    }
-    irq_prev = irq;
-    busy_prev = busy;
   }
 
   void check_est() {
@@ -638,12 +455,8 @@ void judge(Bench& bench, const PulsePlan& plan, Accuracy& acc) {
 }  // namespace
 
 int main(int argc, char** argv) {
-  auto ctx = std::make_unique<VerilatedContext>();
-  ctx->commandArgs(argc, argv);
-  kudu_cov::arm(ctx.get());
-  ctx->fatalOnError(false);
-  const char* seed_arg = ctx->commandArgsPlusMatch("seed=");
-  const uint32_t seed = (seed_arg && *seed_arg) ? static_cast<uint32_t>(std::stoul(std::string(seed_arg).substr(6))) : 1u;
+  auto ctx = kudu_bench::open_context(argc, argv);
+  const uint32_t seed = kudu_bench::seed_plusarg(ctx.get());
 
   Bench bench(ctx.get(), seed);
   Accuracy acc;

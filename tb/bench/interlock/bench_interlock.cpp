@@ -25,23 +25,23 @@
 #include "host.h"
 #include "kudu_interlock_model.h"
 #include "kudu_model.h"
+#include "llrf_bench.h"
 
 using kudu::Cplx;
 using kudu::Descriptor;
 using kudu::TableEntry;
-using kudu_tb::AxiMasterOut;
-using kudu_tb::AxiMem;
-using kudu_tb::AxiSlaveOut;
-using kudu_tb::Host;
+using kudu_bench::c_data;
+using kudu_bench::c_efmt;
+using kudu_bench::e_fmt;
+using kudu_bench::limit_sq;
+using kudu_bench::q_cal;
+using kudu_bench::q_data;
 
 namespace {
 
 constexpr int kDataW = 18;
 constexpr int kStateW = 32;
 constexpr int kAdcDelay = 0;
-constexpr int kTrigHighCycles = 6;
-constexpr int kBusyRiseLimit = 12;
-constexpr uint64_t kMemBytes = 4ull << 20;
 constexpr uint32_t kFlagDone = 1u << 0;
 constexpr uint32_t kFlagAborted = 1u << 2;
 constexpr uint32_t kFlagInterlock = 1u << 13;
@@ -49,25 +49,6 @@ constexpr uint32_t kFlagErrors = 0x3FFEu;  // skipped, aborted and every error b
 constexpr int64_t kNominalWHalfT = 257698038;  // omega_half*T = 0.015, E format
 constexpr double kQuenchWHalfT = 0.1;           // the quench: a loaded Q almost seven times lower
 constexpr uint32_t kStartDelay = 3;
-constexpr uint32_t kRdCache = 0x3, kRdProt = 0x2, kWrCache = 0x3, kWrProt = 0x2;
-
-int64_t sext(uint64_t raw, int width) { return kudu::sign_extend(raw, width); }
-
-int64_t clamp_bits(double value, int width) {
-  const double hi = std::ldexp(1.0, width - 1) - 1;
-  const double lo = -std::ldexp(1.0, width - 1);
-  return static_cast<int64_t>(std::max(lo, std::min(hi, std::floor(value + 0.5))));
-}
-int64_t q_data(double value) { return clamp_bits(value * std::ldexp(1.0, kDataW - 1), kDataW); }
-int64_t q_cal(double value) { return clamp_bits(value * std::ldexp(1.0, kDataW - 3), kDataW); }
-int64_t e_fmt(double value) { return clamp_bits(value * std::ldexp(1.0, 34), 32); }
-Cplx c_data(std::complex<double> value) { return {q_data(value.real()), q_data(value.imag())}; }
-Cplx c_efmt(std::complex<double> value) { return {e_fmt(value.real()), e_fmt(value.imag())}; }
-// A Q1.17 amplitude as the interlock's squared limit (LSB 2^-34).
-uint64_t limit_sq(double amplitude) {
-  const uint64_t code = static_cast<uint64_t>(std::llround(amplitude * 131072.0));
-  return code * code;
-}
 
 // The interlock's settings for this bench (one set, swapped in at every boundary).
 kudu_il::Cfg interlock_cfg(int sample_div) {
@@ -90,11 +71,7 @@ kudu_il::Cfg interlock_cfg(int sample_div) {
   return cfg;
 }
 
-struct LlrfExpect {
-  uint64_t strobe = 0;
-  long tick = 0;
-  kudu::TickOut out;
-};
+using LlrfExpect = kudu_bench::ModelTick;
 
 // A monitor sample of the model chain, due at the interlock's pins in a given cycle.
 struct MonDue {
@@ -132,50 +109,12 @@ struct PulsePlan {
   uint64_t rtl_zero_cycle = 0;
 };
 
-class Bench {
+class Bench : public kudu_bench::LlrfBench<Vkudu_tb_interlock_bench> {
  public:
   Bench(VerilatedContext* ctx, uint32_t seed)
-      : ctx_(ctx),
-        top(new Vkudu_tb_interlock_bench{ctx}),
-        mem(kMemBytes, seed * 7919u + 11u, 8),
-        host(mem, seed * 104729u + 3u),
+      : LlrfBench(ctx, seed, kudu_bench::LlrfPins{true, kStartDelay, kAdcDelay}, 400000),
         llrf_model(kudu::Config{kDataW, kStateW}),
         rng(seed) {}
-
-  void error(const std::string& what) {
-    ++errors;
-    if (errors <= 25) std::printf("ERROR cycle %llu: %s\n", static_cast<unsigned long long>(cycle), what.c_str());
-  }
-
-  // One clock cycle: inputs, AXI slave, observation and the model chain, rising edge.
-  void step() {
-    if (cycle >= watchdog_limit) {
-      error("watchdog: the run passed its budget of " + std::to_string(watchdog_limit) + " cycles");
-      throw std::runtime_error("watchdog");
-    }
-    if (trig && cycle >= trig_off_at) trig = false;
-    irq_ack = ack_pending && cycle == ack_at;
-    if (irq_ack) ack_pending = false;
-    host.tick(cycle);
-    const AxiSlaveOut& slave = mem.drive(cycle);
-    apply_inputs(slave);
-    top->clk_i = 0;
-    top->eval();
-    mem.observe(cycle, read_master(), !rst_n);
-    monitor();
-    top->clk_i = 1;
-    top->eval();
-    ctx_->timeInc(1);
-    ++cycle;
-    if (ctx_->gotError() || ctx_->gotFinish()) {
-      error("RTL assertion failed or $stop/$finish reached (see above)");
-      throw std::runtime_error("RTL assertion");
-    }
-  }
-
-  void run(uint64_t cycles) {
-    for (uint64_t count = 0; count < cycles; ++count) step();
-  }
 
   void reset() {
     rst_n = false;
@@ -185,24 +124,13 @@ class Bench {
     run(3ull * div);
   }
 
-  void goto_mid() {
-    const uint64_t stop = cycle + 3ull * div;
-    while (!(seen_strobe && cycle == last_strobe + div / 2)) {
-      if (cycle >= stop) throw std::runtime_error("no strobe");
-      step();
-    }
-  }
-
   // Trigger mid-sample; the model chain arms the pulse and takes the boundary here
   // (before the next tick, as busy_o's rising edge comes before it).
   void trigger(PulsePlan& plan) {
     goto_mid();
     if (il_model.outputs().trip) error(plan.name + ": the interlock model is still tripped at the trigger");
-    cfg_desc_addr = static_cast<uint32_t>(plan.addr);
-    mem.set_attrs(kRdCache, kRdProt, kWrCache, kWrProt);
+    raise_trigger(plan.addr);
     plan.trig_cycle = cycle;
-    trig = true;
-    trig_off_at = cycle + kTrigHighCycles;
     running = &plan;
     model_pulse = &plan;
     rtl_mon_cycle.clear();
@@ -243,14 +171,11 @@ class Bench {
                        uint32_t decay) {
     PulsePlan plan;
     plan.name = name;
-    plan.status_base = host.alloc(32, 32);
-    mem.allow_writes(plan.status_base, plan.status_base + 32);
-    host.fill_canary(plan.status_base, Host::kStatusWords);
+    plan.status_base = alloc_status();
     // Feed-forward only: a constant drive in fill and flattop fills the emulator.
     std::vector<Cplx> ff;
     for (uint32_t index = 0; index < fill + flat; ++index) ff.push_back(c_data(std::polar(drive, 0.4)));
-    const uint64_t ff_base = host.alloc(8ull * std::max<size_t>(ff.size(), 1), 8);
-    host.write_table(ff_base, ff);
+    const uint64_t ff_base = place_table(ff);
 
     Descriptor desc;
     desc.tag = host.new_tag();
@@ -270,110 +195,36 @@ class Bench {
     desc.f = c_efmt(std::polar(2.0e-2, 0.2));
     desc.w_half_t = w_half_t;
     plan.desc = desc;
-    plan.addr = host.alloc(128, 128);
-    host.place_descriptor(plan.addr, desc, cycle);
+    plan.addr = place_descriptor(desc);
     plan.tables = host.read_tables(desc);
     return plan;
   }
 
-  VerilatedContext* ctx_;
-  std::unique_ptr<Vkudu_tb_interlock_bench> top;
-  AxiMem mem;
-  Host host;
   kudu::Model llrf_model;
   kudu_il::Interlock il_model;
   kudu_il::Cfg il_shadow;
   std::mt19937 rng;
 
-  int div = 128;
-  uint64_t cycle = 0;
-  uint64_t watchdog_limit = 400000;
-  bool rst_n = false;
-  bool trig = false;
-  uint64_t trig_off_at = 0;
-  bool irq_ack = false, ack_pending = false, irq_prev = false;
-  uint64_t ack_at = 0;
-  uint32_t cfg_desc_addr = 0;
   bool il_clear = false;
   PulsePlan* running = nullptr;
   PulsePlan* model_pulse = nullptr;  // the pulse the model chain is in (until its samples are over)
-  bool busy_prev = false;
   bool model_boundary_due = false;
 
-  bool seen_strobe = false;
-  uint64_t last_strobe = 0;
   long model_ticks = 0;
-  std::deque<LlrfExpect> llrf_q;
-  std::deque<LlrfExpect> mon_q;
   std::deque<MonDue> il_q;
   std::map<uint32_t, uint64_t> rtl_mon_cycle;    // RTL monitor valid cycle by index (this pulse)
   std::map<uint32_t, uint64_t> model_mon_cycle;  // the model chain's, by index
   bool prev_model_trip = false;
   bool prev_rtl_trip = false;
 
-  int errors = 0;
-  long dac_checked = 0, mon_checked = 0, il_checked = 0, il_samples = 0;
+  long il_checked = 0, il_samples = 0;
 
  private:
-  void apply_inputs(const AxiSlaveOut& slave) {
-    top->rst_ni = rst_n;
-    top->cfg_enable_i = 1;
-    top->cfg_irq_en_i = 1;
-    top->cfg_desc_addr_i = cfg_desc_addr;
-    top->cfg_start_delay_i = kStartDelay;
-    top->cfg_rd_cache_i = kRdCache;
-    top->cfg_rd_prot_i = kRdProt;
-    top->cfg_wr_cache_i = kWrCache;
-    top->cfg_wr_prot_i = kWrProt;
-    top->cfg_adc_delay_i = kAdcDelay;
-    top->trig_i = trig;
-    top->irq_ack_i = irq_ack;
+  void drive_inputs() override {
     uint32_t words[kudu_il::kCfgWords];
     kudu_il::pack_cfg(il_shadow, words);
     for (int word = 0; word < kudu_il::kCfgWords; ++word) top->il_cfg_i[word] = words[word];
     top->il_clear_i = il_clear;
-    top->aw_ready_i = slave.aw_ready;
-    top->w_ready_i = slave.w_ready;
-    top->b_valid_i = slave.b_valid;
-    top->b_id_i = slave.b_id;
-    top->b_resp_i = slave.b_resp;
-    top->ar_ready_i = slave.ar_ready;
-    top->r_valid_i = slave.r_valid;
-    top->r_id_i = slave.r_id;
-    top->r_data_i = slave.r_data;
-    top->r_resp_i = slave.r_resp;
-    top->r_last_i = slave.r_last;
-  }
-
-  AxiMasterOut read_master() const {
-    AxiMasterOut master;
-    master.aw_valid = top->aw_valid_o;
-    master.aw_id = top->aw_id_o;
-    master.aw_addr = top->aw_addr_o;
-    master.aw_len = top->aw_len_o;
-    master.aw_size = top->aw_size_o;
-    master.aw_burst = top->aw_burst_o;
-    master.aw_lock = top->aw_lock_o;
-    master.aw_cache = top->aw_cache_o;
-    master.aw_prot = top->aw_prot_o;
-    master.aw_qos = top->aw_qos_o;
-    master.w_valid = top->w_valid_o;
-    master.w_data = top->w_data_o;
-    master.w_strb = top->w_strb_o;
-    master.w_last = top->w_last_o;
-    master.b_ready = top->b_ready_o;
-    master.ar_valid = top->ar_valid_o;
-    master.ar_id = top->ar_id_o;
-    master.ar_addr = top->ar_addr_o;
-    master.ar_len = top->ar_len_o;
-    master.ar_size = top->ar_size_o;
-    master.ar_burst = top->ar_burst_o;
-    master.ar_lock = top->ar_lock_o;
-    master.ar_cache = top->ar_cache_o;
-    master.ar_prot = top->ar_prot_o;
-    master.ar_qos = top->ar_qos_o;
-    master.r_ready = top->r_ready_o;
-    return master;
   }
 
   // The model chain's tick: kudu_llrf's model, and its monitor sample scheduled
@@ -473,54 +324,15 @@ class Bench {
     prev_model_trip = after.trip;
   }
 
-  void monitor() {
-    if (!rst_n) return;
-    const bool strobe = top->adc_strobe_o;
-    const bool busy = top->busy_o;
+  void monitor() override {
+    if (top->adc_strobe_o) model_tick();
 
-    if (strobe) {
-      model_tick();
-      last_strobe = cycle;
-      seen_strobe = true;
-    }
-
-    if (top->dac_update_o) {
-      if (llrf_q.empty()) {
-        error("dac_update_o with no sample in flight");
-      } else {
-        const LlrfExpect want = llrf_q.front();
-        llrf_q.pop_front();
-        const Cplx dac{sext(top->dac_i_o, kDataW), sext(top->dac_q_o, kDataW)};
-        ++dac_checked;
-        if (dac != want.out.dac) {
-          error("tick " + std::to_string(want.tick) + ": DAC (" + std::to_string(dac.re) + ", " +
-                std::to_string(dac.im) + "), model (" + std::to_string(want.out.dac.re) + ", " +
-                std::to_string(want.out.dac.im) + ")");
-        }
-      }
-    }
-
-    if (top->mon_valid_o) {
-      if (mon_q.empty()) {
-        error("kudu_llrf monitor sample the model does not have");
-      } else {
-        const LlrfExpect want = mon_q.front();
-        mon_q.pop_front();
-        const kudu::TickOut& out = want.out;
-        const Cplx mon_u{sext(top->mon_u_i_o, kDataW), sext(top->mon_u_q_o, kDataW)};
-        const Cplx mon_v{sext(top->mon_v_i_o, kDataW), sext(top->mon_v_q_o, kDataW)};
-        ++mon_checked;
-        if (mon_u != out.mon_u || mon_v != out.mon_v || static_cast<int>(top->mon_index_o) != out.mon_index ||
-            static_cast<int>(top->mon_phase_o) != out.mon_phase || (top->mon_first_o != 0) != out.mon_first) {
-          error("tick " + std::to_string(want.tick) + ": monitor sample " + std::to_string(top->mon_index_o) +
-                " v (" + std::to_string(mon_v.re) + ", " + std::to_string(mon_v.im) + ") differs from the model's " +
-                std::to_string(out.mon_index) + " v (" + std::to_string(out.mon_v.re) + ", " +
-                std::to_string(out.mon_v.im) + ")");
-        }
-        const uint64_t due = want.strobe + static_cast<uint64_t>(kudu::ctrl_latency(kAdcDelay)) + 1;
-        if (cycle != due) error("monitor valid " + std::to_string(cycle - want.strobe) + " cycles after its tick");
-        rtl_mon_cycle[top->mon_index_o] = cycle;
-      }
+    check_dac_update();
+    LlrfExpect want;
+    if (check_monitor_sample(&want)) {
+      const uint64_t due = want.strobe + static_cast<uint64_t>(kudu::ctrl_latency(kAdcDelay)) + 1;
+      if (cycle != due) error("monitor valid " + std::to_string(cycle - want.strobe) + " cycles after its tick");
+      rtl_mon_cycle[top->mon_index_o] = cycle;
     }
 
     interlock_model_cycle();
@@ -541,31 +353,13 @@ class Bench {
     }
     prev_rtl_trip = rtl_trip;
 
-    // Pulse begin and end from busy_o; the status against the model chain.
-    if (running != nullptr) {
-      if (!running->started) {
-        if (busy) {
-          running->started = true;
-          if (!top->boundary_o) error("busy_o rose without the boundary strobe");
-          if (cycle - running->trig_cycle > kBusyRiseLimit) error("busy_o rose late");
-        } else if (cycle - running->trig_cycle > kBusyRiseLimit) {
-          error("trigger not taken");
-          throw std::runtime_error("trigger not taken");
-        }
-      } else if (!busy && busy_prev) {
-        running->ended = true;
-        running->flags = top->status_flags_o;
-        running->abort_index = top->status_abort_index_o;
-        running = nullptr;
-      }
+    // Pulse end from busy_o; the status against the model chain.
+    if (pulse_edge(running) == kudu_bench::BusyEdge::Fell) {
+      running->ended = true;
+      running->flags = top->status_flags_o;
+      running->abort_index = top->status_abort_index_o;
+      running = nullptr;
     }
-    const bool irq = top->irq_o;
-    if (irq && !irq_prev) {
-      ack_pending = true;
-      ack_at = cycle + 3;
-    }
-    irq_prev = irq;
-    busy_prev = busy;
   }
 };
 
@@ -635,12 +429,8 @@ long check_pulse(Bench& bench, PulsePlan& plan) {
 }  // namespace
 
 int main(int argc, char** argv) {
-  auto ctx = std::make_unique<VerilatedContext>();
-  ctx->commandArgs(argc, argv);
-  kudu_cov::arm(ctx.get());
-  ctx->fatalOnError(false);
-  const char* seed_arg = ctx->commandArgsPlusMatch("seed=");
-  const uint32_t seed = (seed_arg && *seed_arg) ? static_cast<uint32_t>(std::stoul(std::string(seed_arg).substr(6))) : 1u;
+  auto ctx = kudu_bench::open_context(argc, argv);
+  const uint32_t seed = kudu_bench::seed_plusarg(ctx.get());
 
   Bench bench(ctx.get(), seed);
   bool finished = false;

@@ -7,7 +7,8 @@ bench_interlock_bin_RTL := $(shell cat rtl/kudu_llrf.f) $(filter-out rtl/kudu_mu
   tb/top/kudu_tb_top.sv tb/bench/interlock/kudu_tb_interlock_bench.sv
 bench_interlock_bin_CPP := tb/bench/interlock/bench_interlock.cpp tb/top/axi_mem.cpp tb/top/host.cpp \
   tb/model/kudu_model.cpp tb/model/kudu_interlock_model.cpp
-bench_interlock_bin_VFLAGS := -GSAMPLE_DIV=128
+bench_interlock_bin_VFLAGS := -GSAMPLE_DIV=128 +incdir+tb/bench -CFLAGS -I$(CURDIR)/tb/bench
+$(BUILD)/v/bench_interlock_bin/V$(bench_interlock_bin_TOP): tb/bench/llrf_bench.h tb/bench/bench_plant.h tb/bench/kudu_tb_llrf_ports.svh
 RUNS += bench_interlock
 bench_interlock_DEPS = $(BIN_bench_interlock_bin)
 bench_interlock_CMD = $(BIN_bench_interlock_bin) $(VRUN_ARGS) +verilator+seed+67 +seed=67

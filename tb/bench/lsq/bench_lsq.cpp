@@ -25,14 +25,12 @@
 #include "host.h"
 #include "kudu_lsq_model.h"
 #include "kudu_model.h"
+#include "llrf_bench.h"
 
 using kudu::Cplx;
 using kudu::Descriptor;
 using kudu::TableEntry;
-using kudu_tb::AxiMasterOut;
-using kudu_tb::AxiMem;
-using kudu_tb::AxiSlaveOut;
-using kudu_tb::Host;
+using kudu_bench::q_data;
 
 namespace {
 
@@ -40,9 +38,6 @@ constexpr int kDataW = 18;
 constexpr int kStateW = 32;
 constexpr int kOrder = 2;  // POLY_ORDER of the bench build
 constexpr int kAdcDelay = 0;
-constexpr int kTrigHighCycles = 6;
-constexpr int kBusyRiseLimit = 12;
-constexpr uint64_t kMemBytes = 4ull << 20;
 constexpr uint32_t kFlagDone = 1u << 0;
 constexpr uint32_t kFlagErrors = 0x3FFEu;  // skipped, aborted and every error bit
 
@@ -54,13 +49,6 @@ constexpr int64_t kDetuneStart = 5397215;   // E format
 constexpr int64_t kFillSlope = 58951981;    // LSB 2^-46
 constexpr int64_t kFlatSlope = -147379953;
 constexpr int kBaseShift = 11;
-
-int64_t sext(uint64_t raw, int width) { return kudu::sign_extend(raw, width); }
-
-int64_t q_data(double value) {
-  const double scaled = std::floor(value * std::ldexp(1.0, kDataW - 1) + 0.5);
-  return static_cast<int64_t>(std::max(-std::ldexp(1.0, kDataW - 1), std::min(std::ldexp(1.0, kDataW - 1) - 1, scaled)));
-}
 
 std::string i128(__int128 value) {
   if (value == 0) return "0";
@@ -74,12 +62,7 @@ std::string i128(__int128 value) {
   return neg ? "-" + text : text;
 }
 
-struct LlrfExpect {
-  uint64_t strobe = 0;
-  long tick = 0;
-  kudu::TickOut out;
-  bool pulse_sample = false;
-};
+using LlrfExpect = kudu_bench::ModelTick;
 
 struct PulsePlan {
   std::string name;
@@ -97,67 +80,19 @@ struct PulsePlan {
   uint64_t done_cycle = 0;
 };
 
-class Bench {
+class Bench : public kudu_bench::LlrfBench<Vkudu_tb_lsq_bench> {
  public:
   Bench(VerilatedContext* ctx, uint32_t seed)
-      : ctx_(ctx),
-        top(new Vkudu_tb_lsq_bench{ctx}),
-        mem(kMemBytes, seed * 7919u + 11u, 8),
-        host(mem, seed * 104729u + 3u),
+      : LlrfBench(ctx, seed, kudu_bench::LlrfPins{true, kStartDelay, kAdcDelay}, 4000000),
         llrf_model(kudu::Config{kDataW, kStateW}),
         lsq_model(kOrder) {}
-
-  void error(const std::string& what) {
-    ++errors;
-    if (errors <= 25) std::printf("ERROR cycle %llu: %s\n", static_cast<unsigned long long>(cycle), what.c_str());
-  }
-
-  void step() {
-    if (cycle >= watchdog_limit) {
-      error("watchdog: the run passed its budget of " + std::to_string(watchdog_limit) + " cycles");
-      throw std::runtime_error("watchdog");
-    }
-    if (trig && cycle >= trig_off_at) trig = false;
-    irq_ack = ack_pending && cycle == ack_at;
-    if (irq_ack) ack_pending = false;
-    host.tick(cycle);
-    const AxiSlaveOut& slave = mem.drive(cycle);
-    apply_inputs(slave);
-    top->clk_i = 0;
-    top->eval();
-    mem.observe(cycle, read_master(), !rst_n);
-    monitor();
-    top->clk_i = 1;
-    top->eval();
-    ctx_->timeInc(1);
-    ++cycle;
-    if (ctx_->gotError() || ctx_->gotFinish()) {
-      error("RTL assertion failed or $stop/$finish reached (see above)");
-      throw std::runtime_error("RTL assertion");
-    }
-  }
-
-  void run(uint64_t cycles) {
-    for (uint64_t count = 0; count < cycles; ++count) step();
-  }
-
-  void goto_mid() {
-    const uint64_t stop = cycle + 3ull * div;
-    while (!(seen_strobe && cycle == last_strobe + div / 2)) {
-      if (cycle >= stop) throw std::runtime_error("no strobe");
-      step();
-    }
-  }
 
   // Trigger mid-sample. The model chain takes kudu_lsq's boundary here: the
   // RTL's comes when busy_o rises a few cycles later, with no sample between.
   void trigger(PulsePlan& plan) {
     goto_mid();
-    cfg_desc_addr = static_cast<uint32_t>(plan.addr);
-    mem.set_attrs(kRdCache, kRdProt, kWrCache, kWrProt);
+    raise_trigger(plan.addr);
     plan.trig_cycle = cycle;
-    trig = true;
-    trig_off_at = cycle + kTrigHighCycles;
     running = &plan;
     lsq_shadow = plan.lsq;
     model_boundary_at = cycle;
@@ -194,16 +129,8 @@ class Bench {
     PulsePlan plan;
     plan.name = name;
     const uint32_t n_all = kFill + kFlat + kDecay;
-    const uint64_t cap_bytes = 8ull * (n_all + 8);
-    const uint64_t ucap = host.alloc(cap_bytes, 64);
-    const uint64_t vcap = host.alloc(cap_bytes, 64);
-    plan.status_base = host.alloc(32, 32);
-    mem.allow_writes(ucap, ucap + cap_bytes);
-    mem.allow_writes(vcap, vcap + cap_bytes);
-    mem.allow_writes(plan.status_base, plan.status_base + 32);
-    host.fill_canary(ucap, n_all + 8);
-    host.fill_canary(vcap, n_all + 8);
-    host.fill_canary(plan.status_base, Host::kStatusWords);
+    const Captures caps = alloc_captures(n_all);
+    plan.status_base = alloc_status();
 
     // Feed-forward only: FF = 0.5 in fill and flattop; set point and GAIN unused.
     std::vector<Cplx> sp, gain_tab, ff;
@@ -212,13 +139,9 @@ class Bench {
       gain_tab.push_back({0, 0});
       ff.push_back({q_data(0.5), 0});
     }
-    const uint64_t bytes = 8ull * sp.size();
-    const uint64_t sp_base = host.alloc(bytes, 8);
-    const uint64_t gain_base = host.alloc(bytes, 8);
-    const uint64_t ff_base = host.alloc(bytes, 8);
-    host.write_table(sp_base, sp);
-    host.write_table(gain_base, gain_tab);
-    host.write_table(ff_base, ff);
+    const uint64_t sp_base = place_table(sp);
+    const uint64_t gain_base = place_table(gain_tab);
+    const uint64_t ff_base = place_table(ff);
 
     Descriptor desc;
     desc.tag = host.new_tag();
@@ -234,8 +157,8 @@ class Bench {
     desc.sp_base = static_cast<uint32_t>(sp_base);
     desc.gain_base = static_cast<uint32_t>(gain_base);
     desc.ff_base = static_cast<uint32_t>(ff_base);
-    desc.ucap_base = static_cast<uint32_t>(ucap);
-    desc.vcap_base = static_cast<uint32_t>(vcap);
+    desc.ucap_base = static_cast<uint32_t>(caps.ucap);
+    desc.vcap_base = static_cast<uint32_t>(caps.vcap);
     desc.status_base = static_cast<uint32_t>(plan.status_base);
     desc.c = {int64_t{1} << (kDataW - 3), 0};
     desc.d = {int64_t{1} << (kDataW - 3), 0};
@@ -249,8 +172,7 @@ class Bench {
     desc.ub_start = 0;
     desc.ub_len = 0;
     plan.desc = desc;
-    plan.addr = host.alloc(128, 128);
-    host.place_descriptor(plan.addr, desc, cycle);
+    plan.addr = place_descriptor(desc);
     plan.tables = host.read_tables(desc);
 
     plan.lsq.enable = true;
@@ -264,100 +186,25 @@ class Bench {
 
   // --- state ---------------------------------------------------------------
   static constexpr uint32_t kStartDelay = 3;
-  static constexpr uint32_t kRdCache = 0x3, kRdProt = 0x2, kWrCache = 0x3, kWrProt = 0x2;
-
-  VerilatedContext* ctx_;
-  std::unique_ptr<Vkudu_tb_lsq_bench> top;
-  AxiMem mem;
-  Host host;
   kudu::Model llrf_model;
   kudu_lsq::Model lsq_model;
   kudu_lsq::Cfg lsq_shadow;
 
-  int div = 128;
-  uint64_t cycle = 0;
-  uint64_t watchdog_limit = 4000000;
-  bool rst_n = false;
-  bool trig = false;
-  uint64_t trig_off_at = 0;
-  bool irq_ack = false, ack_pending = false, irq_prev = false;
-  uint64_t ack_at = 0;
-  uint32_t cfg_desc_addr = 0;
   PulsePlan* running = nullptr;
   PulsePlan* accumulating = nullptr;  // the pulse whose record kudu_lsq owes
-  bool busy_prev = false;
   uint64_t model_boundary_at = ~0ull;
 
-  bool seen_strobe = false;
-  uint64_t last_strobe = 0;
   long model_ticks = 0;
   Cplx last_emu_v;
-  std::deque<LlrfExpect> llrf_q;
-  std::deque<LlrfExpect> mon_q;
   std::map<uint64_t, kudu_lsq::Sample> lsq_in;  // model monitor samples by their valid cycle
 
-  int errors = 0;
-  long dac_checked = 0, mon_checked = 0, lsq_cycles = 0, lsq_dones = 0;
+  long lsq_cycles = 0, lsq_dones = 0;
   int boundaries = 0;
 
  private:
-  void apply_inputs(const AxiSlaveOut& slave) {
-    top->rst_ni = rst_n;
-    top->cfg_enable_i = 1;
-    top->cfg_irq_en_i = 1;
-    top->cfg_desc_addr_i = cfg_desc_addr;
-    top->cfg_start_delay_i = kStartDelay;
-    top->cfg_rd_cache_i = kRdCache;
-    top->cfg_rd_prot_i = kRdProt;
-    top->cfg_wr_cache_i = kWrCache;
-    top->cfg_wr_prot_i = kWrProt;
-    top->cfg_adc_delay_i = kAdcDelay;
-    top->trig_i = trig;
+  void drive_inputs() override {
     top->interlock_i = 0;
-    top->irq_ack_i = irq_ack;
     top->lsq_cfg_i = kudu_lsq::pack_cfg(lsq_shadow);
-    top->aw_ready_i = slave.aw_ready;
-    top->w_ready_i = slave.w_ready;
-    top->b_valid_i = slave.b_valid;
-    top->b_id_i = slave.b_id;
-    top->b_resp_i = slave.b_resp;
-    top->ar_ready_i = slave.ar_ready;
-    top->r_valid_i = slave.r_valid;
-    top->r_id_i = slave.r_id;
-    top->r_data_i = slave.r_data;
-    top->r_resp_i = slave.r_resp;
-    top->r_last_i = slave.r_last;
-  }
-
-  AxiMasterOut read_master() const {
-    AxiMasterOut master;
-    master.aw_valid = top->aw_valid_o;
-    master.aw_id = top->aw_id_o;
-    master.aw_addr = top->aw_addr_o;
-    master.aw_len = top->aw_len_o;
-    master.aw_size = top->aw_size_o;
-    master.aw_burst = top->aw_burst_o;
-    master.aw_lock = top->aw_lock_o;
-    master.aw_cache = top->aw_cache_o;
-    master.aw_prot = top->aw_prot_o;
-    master.aw_qos = top->aw_qos_o;
-    master.w_valid = top->w_valid_o;
-    master.w_data = top->w_data_o;
-    master.w_strb = top->w_strb_o;
-    master.w_last = top->w_last_o;
-    master.b_ready = top->b_ready_o;
-    master.ar_valid = top->ar_valid_o;
-    master.ar_id = top->ar_id_o;
-    master.ar_addr = top->ar_addr_o;
-    master.ar_len = top->ar_len_o;
-    master.ar_size = top->ar_size_o;
-    master.ar_burst = top->ar_burst_o;
-    master.ar_lock = top->ar_lock_o;
-    master.ar_cache = top->ar_cache_o;
-    master.ar_prot = top->ar_prot_o;
-    master.ar_qos = top->ar_qos_o;
-    master.r_ready = top->r_ready_o;
-    return master;
   }
 
   // The model chain's tick: kudu_llrf's model on its own emulator; its monitor
@@ -434,80 +281,24 @@ class Bench {
     }
   }
 
-  void monitor() {
-    if (!rst_n) return;
-    const bool strobe = top->adc_strobe_o;
-    const bool busy = top->busy_o;
-    if (strobe) {
+  void monitor() override {
+    if (top->adc_strobe_o) {
       if (seen_strobe && cycle - last_strobe != static_cast<uint64_t>(div)) error("adc_strobe_o period off");
       model_tick();
-      last_strobe = cycle;
-      seen_strobe = true;
     }
     if (top->boundary_o) ++boundaries;
 
-    if (top->dac_update_o) {
-      if (llrf_q.empty()) {
-        error("dac_update_o with no sample in flight");
-      } else {
-        const LlrfExpect want = llrf_q.front();
-        llrf_q.pop_front();
-        const Cplx dac{sext(top->dac_i_o, kDataW), sext(top->dac_q_o, kDataW)};
-        ++dac_checked;
-        if (dac != want.out.dac) {
-          error("tick " + std::to_string(want.tick) + ": DAC (" + std::to_string(dac.re) + ", " +
-                std::to_string(dac.im) + "), model (" + std::to_string(want.out.dac.re) + ", " +
-                std::to_string(want.out.dac.im) + ")");
-        }
-      }
-    }
-
-    if (top->mon_valid_o) {
-      if (mon_q.empty()) {
-        error("kudu_llrf monitor sample the model does not have");
-      } else {
-        const LlrfExpect want = mon_q.front();
-        mon_q.pop_front();
-        const kudu::TickOut& out = want.out;
-        const Cplx mon_u{sext(top->mon_u_i_o, kDataW), sext(top->mon_u_q_o, kDataW)};
-        const Cplx mon_v{sext(top->mon_v_i_o, kDataW), sext(top->mon_v_q_o, kDataW)};
-        ++mon_checked;
-        if (cycle != want.strobe + kudu::ctrl_latency(kAdcDelay) + 1) {
-          error("monitor sample " + std::to_string(out.mon_index) + " not in the cycle after its DAC update");
-        }
-        if (mon_u != out.mon_u || mon_v != out.mon_v || static_cast<int>(top->mon_index_o) != out.mon_index ||
-            static_cast<int>(top->mon_phase_o) != out.mon_phase || (top->mon_first_o != 0) != out.mon_first ||
-            (top->mon_last_o != 0) != out.mon_last) {
-          error("tick " + std::to_string(want.tick) + ": monitor sample " + std::to_string(top->mon_index_o) +
-                " differs from the model's " + std::to_string(out.mon_index));
-        }
-      }
+    check_dac_update();
+    LlrfExpect want;
+    if (check_monitor_sample(&want) && cycle != want.strobe + kudu::ctrl_latency(kAdcDelay) + 1) {
+      error("monitor sample " + std::to_string(want.out.mon_index) + " not in the cycle after its DAC update");
     }
 
     lsq_model_cycle();
 
-    if (running != nullptr) {
-      if (!running->started) {
-        if (busy) {
-          running->started = true;
-          accumulating = running;
-          if (!top->boundary_o) error("busy_o rose without the boundary strobe");
-          if (cycle - running->trig_cycle > kBusyRiseLimit) error("busy_o rose late");
-        } else if (cycle - running->trig_cycle > kBusyRiseLimit) {
-          error("trigger not taken");
-          throw std::runtime_error("trigger not taken");
-        }
-      } else if (!busy && busy_prev) {
-        end_pulse(*running);
-      }
-    }
-    const bool irq = top->irq_o;
-    if (irq && !irq_prev) {
-      ack_pending = true;
-      ack_at = cycle + 3;
-    }
-    irq_prev = irq;
-    busy_prev = busy;
+    const kudu_bench::BusyEdge edge = pulse_edge(running);
+    if (edge == kudu_bench::BusyEdge::Rose) accumulating = running;
+    if (edge == kudu_bench::BusyEdge::Fell) end_pulse(*running);
   }
 
   void end_pulse(PulsePlan& plan) {
@@ -558,13 +349,8 @@ void write_pulse(FILE* out, const PulsePlan& plan, bool dump) {
 }  // namespace
 
 int main(int argc, char** argv) {
-  auto ctx = std::make_unique<VerilatedContext>();
-  ctx->commandArgs(argc, argv);
-  kudu_cov::arm(ctx.get());
-  ctx->fatalOnError(false);
-  const char* seed_arg = ctx->commandArgsPlusMatch("seed=");
-  const uint32_t seed =
-      (seed_arg && *seed_arg) ? static_cast<uint32_t>(std::stoul(std::string(seed_arg).substr(6))) : 1u;
+  auto ctx = kudu_bench::open_context(argc, argv);
+  const uint32_t seed = kudu_bench::seed_plusarg(ctx.get());
   const char* out_arg = ctx->commandArgsPlusMatch("out=");
   const std::string out_path = (out_arg && *out_arg) ? std::string(out_arg).substr(5) : std::string("bench_lsq.rec");
 

@@ -18,16 +18,17 @@
 
 #include "Vkudu_bench_predistort.h"
 #include "axi_mem.h"
+#include "bench_plant.h"
 #include "coverage_write.h"
 #include "host.h"
 #include "kudu_model.h"
 #include "kudu_predistort_model.h"
+#include "llrf_bench.h"
 #include "unit_bench.h"
 
 namespace {
 
 using kudu::Cplx;
-using kudu_tb::AxiMasterOut;
 using kudu_tb::AxiMem;
 using kudu_tb::AxiSlaveOut;
 using kudu_tb::Host;
@@ -38,20 +39,11 @@ constexpr int kSampleDiv = 128;  // the build's SAMPLE_DIV (test.mk passes the s
 constexpr int kDepth = 256;
 constexpr int kCtrlLatency = 18;  // strobe to DAC update at adc_delay 0 (kudu_llrf 6.3)
 constexpr int kPdLatencyLimit = 12;
-constexpr double kFullScale = 131072.0;  // 2^(N-1)
-constexpr uint64_t kMemBytes = 4ull << 20;
+using kudu_bench::kFullScale;
 constexpr long kWatchdogCycles = 600000;
 constexpr int kStartDelay = 2;
-constexpr int kTrigHighCycles = 6;
-
-// Saleh's two-parameter model of a saturating amplifier (A. A. M. Saleh,
-// "Frequency-independent and frequency-dependent nonlinear models of TWT
-// amplifiers", 1981), with the coefficients of that paper's TWT fit:
-// A(r) = aa r / (1 + ba r^2),  Phi(r) = ap r^2 / (1 + bp r^2).
-constexpr double kSalehAlphaA = 2.1587;
-constexpr double kSalehBetaA = 1.1517;
-constexpr double kSalehAlphaP = 4.0033;
-constexpr double kSalehBetaP = 9.1040;
+// No interrupt, default AXI attributes, the ADC taken in the strobe cycle.
+const kudu_bench::LlrfPins kLlrfPins{false, kStartDelay, 0, 0, 0, 0, 0};
 
 // Cavity and controller settings of the bench (per sample, T = one tick).
 constexpr double kWHalfT = 1.0 / 32;       // emulator bandwidth, omega_half * T
@@ -63,53 +55,15 @@ constexpr int kDecayLen = 300;
 constexpr double kGain = 2.0;              // loop gain, real
 const double kFlatDrive = kFillDrive * (1.0 - std::pow(1.0 - kWHalfT, kFillLen));
 
-int64_t clamp_round(double value, int width) {
-  const double hi = std::ldexp(1.0, width - 1) - 1;
-  const double lo = -std::ldexp(1.0, width - 1);
-  return static_cast<int64_t>(std::max(lo, std::min(hi, std::floor(value + 0.5))));
-}
+using kudu_bench::clamp_bits;
+using kudu_bench::kSalehAlphaA;
+using kudu_bench::klystron;
+
 int64_t sext(uint64_t raw, int width) { return kudu::sign_extend(raw, width); }
 
-double saleh_amplitude(double r) { return kSalehAlphaA * r / (1.0 + kSalehBetaA * r * r); }
-double saleh_phase(double r) { return kSalehAlphaP * r * r / (1.0 + kSalehBetaP * r * r); }
-
-// The klystron: drive code in, output code out (Q1.17 both), rounded and clipped.
-Cplx klystron(const Cplx& drive) {
-  const std::complex<double> u(drive.re / kFullScale, drive.im / kFullScale);
-  const double r = std::abs(u);
-  if (r == 0.0) return Cplx{};
-  const std::complex<double> out = std::polar(saleh_amplitude(r), std::arg(u) + saleh_phase(r));
-  return Cplx{clamp_round(out.real() * kFullScale, kDataW), clamp_round(out.imag() * kFullScale, kDataW)};
-}
-
-// The inverse table over |u|^2 (entry j at |u|^2 = j/DEPTH): P = r'/r e^(-i Phi(r'))
-// with A(r') = G r, G the klystron's small-signal gain, so the chain is linear
-// with that gain up to the saturation point; beyond it r' stays at saturation.
-std::vector<kudu_pd::Pair> inverse_table() {
-  const double gain = kSalehAlphaA;
-  const double r_sat = 1.0 / std::sqrt(kSalehBetaA);
-  const double a_max = saleh_amplitude(r_sat);
-  std::vector<kudu_pd::Pair> table(kDepth);
-  for (int j = 0; j < kDepth; ++j) {
-    std::complex<double> corr;
-    if (j == 0) {
-      corr = 1.0;
-    } else {
-      const double r = std::sqrt(static_cast<double>(j) / kDepth);
-      const double target = gain * r;
-      double r_in = r_sat;
-      if (target < a_max) {
-        // ba t r'^2 - aa r' + t = 0, the root below saturation.
-        const double disc = kSalehAlphaA * kSalehAlphaA - 4.0 * kSalehBetaA * target * target;
-        r_in = (kSalehAlphaA - std::sqrt(disc)) / (2.0 * kSalehBetaA * target);
-      }
-      corr = std::polar(r_in / r, -saleh_phase(r_in));
-    }
-    const double one = std::ldexp(1.0, kDataW - 3);  // Q3.(N-3)
-    table[j] = {clamp_round(corr.real() * one, kDataW), clamp_round(corr.imag() * one, kDataW)};
-  }
-  return table;
-}
+// The inverse table for the klystron's small-signal gain, so the chain is linear with that gain
+// up to the saturation point.
+std::vector<kudu_pd::Pair> inverse_table() { return kudu_bench::inverse_table(kSalehAlphaA, kDepth); }
 
 // Set point from an ideal chain in double precision (written here, not the
 // bit-true model): FF only, a linear klystron of its small-signal gain, the
@@ -136,7 +90,7 @@ std::vector<Cplx> ideal_set_point(const std::vector<double>& ff, int n_tab, int 
       default: iq = {-prev_if, if_now}; break;
     }
     prev_if = if_now;
-    if (k < n_tab) sp[k] = {clamp_round(iq.real() * kFullScale, kDataW), clamp_round(iq.imag() * kFullScale, kDataW)};
+    if (k < n_tab) sp[k] = {clamp_bits(iq.real() * kFullScale, kDataW), clamp_bits(iq.imag() * kFullScale, kDataW)};
     const double drive = (k < n_tab) ? kSalehAlphaA * prev_drive : 0.0;
     v = (k == 0 ? std::complex<double>(0.0) : v * (1.0 - kWHalfT)) + kF * drive;
     v_out = v;
@@ -176,7 +130,7 @@ class Bench {
  public:
   Bench(VerilatedContext* ctx, kudu_unit::Checker& checker, uint32_t seed)
       : ctx_(ctx), top_(new Vkudu_bench_predistort{ctx}), checker_(checker), watchdog_(checker, kWatchdogCycles),
-        mem_(kMemBytes, seed * 7919u + 11u, 8), host_(mem_, seed * 104729u + 3u),
+        mem_(kudu_bench::kMemBytes, seed * 7919u + 11u, 8), host_(mem_, seed * 104729u + 3u),
         model_(kudu::Config{kDataW, kStateW}), rng_(seed) {
     mem_.set_attrs(0, 0, 0, 0);
     inverse_.entry = inverse_table();
@@ -247,8 +201,8 @@ class Bench {
     std::vector<Cplx> sp_tab(n_tab), gain_tab(n_tab), ff_tab(n_tab);
     for (int k = 0; k < n_tab; ++k) {
       sp_tab[k] = run.sp[k];
-      gain_tab[k] = {clamp_round(kGain * std::ldexp(1.0, kDataW - 9), kDataW), 0};
-      ff_tab[k] = {clamp_round(ff[k] * kFullScale, kDataW), 0};
+      gain_tab[k] = {clamp_bits(kGain * std::ldexp(1.0, kDataW - 9), kDataW), 0};
+      ff_tab[k] = {clamp_bits(ff[k] * kFullScale, kDataW), 0};
     }
     kudu::Descriptor& desc = run.desc;
     desc.tag = host_.new_tag();
@@ -267,11 +221,11 @@ class Bench {
     desc.ucap_base = static_cast<uint32_t>(host_.alloc(8ull * n_all, 64));
     desc.vcap_base = static_cast<uint32_t>(host_.alloc(8ull * n_all, 64));
     desc.status_base = static_cast<uint32_t>(status_base_);
-    desc.c = {clamp_round(std::ldexp(1.0, kDataW - 3), kDataW), 0};
+    desc.c = {clamp_bits(std::ldexp(1.0, kDataW - 3), kDataW), 0};
     desc.d = desc.c;
     desc.u0 = {};
-    desc.f = {clamp_round(kF * std::ldexp(1.0, 34), 32), 0};
-    desc.w_half_t = clamp_round(kWHalfT * std::ldexp(1.0, 34), 32);
+    desc.f = {clamp_bits(kF * std::ldexp(1.0, 34), 32), 0};
+    desc.w_half_t = clamp_bits(kWHalfT * std::ldexp(1.0, 34), 32);
     host_.write_table(desc.sp_base, sp_tab);
     host_.write_table(desc.gain_base, gain_tab);
     host_.write_table(desc.ff_base, ff_tab);
@@ -285,7 +239,7 @@ class Bench {
     const int bank_before = top_->pd_active_bank_o;
     const bool pending_before = top_->pd_swap_pending_o;
     trig_ = true;
-    trig_off_at_ = cycle_ + kTrigHighCycles;
+    trig_off_at_ = cycle_ + kudu_bench::kTrigHighCycles;
     uint64_t waited = 0;
     while (!top_->busy_o && waited < 64) {
       step();
@@ -321,8 +275,7 @@ class Bench {
     apply_inputs(slave);
     top_->clk_i = 0;
     top_->eval();
-    const AxiMasterOut master = read_master();
-    mem_.observe(cycle_, master, !rst_n_);
+    mem_.observe(cycle_, kudu_bench::read_axi_master(*top_), !rst_n_);
     if (rst_n_) monitor();
     top_->clk_i = 1;
     top_->eval();
@@ -333,15 +286,7 @@ class Bench {
   void apply_inputs(const AxiSlaveOut& slave) {
     const uint32_t mask = (1u << kDataW) - 1;
     top_->rst_ni = rst_n_;
-    top_->cfg_enable_i = 1;
-    top_->cfg_irq_en_i = 0;
-    top_->cfg_desc_addr_i = desc_addr_;
-    top_->cfg_start_delay_i = kStartDelay;
-    top_->cfg_rd_cache_i = 0;
-    top_->cfg_rd_prot_i = 0;
-    top_->cfg_wr_cache_i = 0;
-    top_->cfg_wr_prot_i = 0;
-    top_->cfg_adc_delay_i = 0;
+    kudu_bench::drive_llrf_cfg(*top_, kLlrfPins, desc_addr_);
     top_->trig_i = trig_;
     top_->interlock_i = 0;
     top_->irq_ack_i = 0;
@@ -356,48 +301,7 @@ class Bench {
     top_->pd_wr_addr_i = pd_wr_addr_;
     top_->pd_wr_data_i = pd_wr_data_;
     top_->pd_commit_i = pd_commit_;
-    top_->aw_ready_i = slave.aw_ready;
-    top_->w_ready_i = slave.w_ready;
-    top_->b_valid_i = slave.b_valid;
-    top_->b_id_i = slave.b_id;
-    top_->b_resp_i = slave.b_resp;
-    top_->ar_ready_i = slave.ar_ready;
-    top_->r_valid_i = slave.r_valid;
-    top_->r_id_i = slave.r_id;
-    top_->r_data_i = slave.r_data;
-    top_->r_resp_i = slave.r_resp;
-    top_->r_last_i = slave.r_last;
-  }
-
-  AxiMasterOut read_master() const {
-    AxiMasterOut master;
-    master.aw_valid = top_->aw_valid_o;
-    master.aw_id = top_->aw_id_o;
-    master.aw_addr = top_->aw_addr_o;
-    master.aw_len = top_->aw_len_o;
-    master.aw_size = top_->aw_size_o;
-    master.aw_burst = top_->aw_burst_o;
-    master.aw_lock = top_->aw_lock_o;
-    master.aw_cache = top_->aw_cache_o;
-    master.aw_prot = top_->aw_prot_o;
-    master.aw_qos = top_->aw_qos_o;
-    master.w_valid = top_->w_valid_o;
-    master.w_data = top_->w_data_o;
-    master.w_strb = top_->w_strb_o;
-    master.w_last = top_->w_last_o;
-    master.b_ready = top_->b_ready_o;
-    master.ar_valid = top_->ar_valid_o;
-    master.ar_id = top_->ar_id_o;
-    master.ar_addr = top_->ar_addr_o;
-    master.ar_len = top_->ar_len_o;
-    master.ar_size = top_->ar_size_o;
-    master.ar_burst = top_->ar_burst_o;
-    master.ar_lock = top_->ar_lock_o;
-    master.ar_cache = top_->ar_cache_o;
-    master.ar_prot = top_->ar_prot_o;
-    master.ar_qos = top_->ar_qos_o;
-    master.r_ready = top_->r_ready_o;
-    return master;
+    kudu_bench::drive_axi_slave(*top_, slave);
   }
 
   // Records what the RTL shows in this cycle into the current tick's window.
@@ -423,13 +327,13 @@ class Bench {
     if (top_->dac_update_o) {
       ++obs.updates;
       obs.update_cycle = cycle_;
-      obs.dac = {sext(top_->dac_i_o, kDataW), sext(top_->dac_q_o, kDataW)};
+      obs.dac = kudu_bench::dac_pins(*top_);
       obs.ext = ext_;
     }
     if (top_->mon_valid_o) {
       ++obs.mons;
-      obs.mon_u = {sext(top_->mon_u_i_o, kDataW), sext(top_->mon_u_q_o, kDataW)};
-      obs.mon_v = {sext(top_->mon_v_i_o, kDataW), sext(top_->mon_v_q_o, kDataW)};
+      obs.mon_u = kudu_bench::mon_u_pins(*top_);
+      obs.mon_v = kudu_bench::mon_v_pins(*top_);
       obs.mon_index = top_->mon_index_o;
       obs.mon_phase = top_->mon_phase_o;
       obs.mon_first = top_->mon_first_o;

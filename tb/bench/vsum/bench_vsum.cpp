@@ -21,18 +21,23 @@
 
 #include "Vkudu_tb_vsum_bench.h"
 #include "axi_mem.h"
+#include "bench_plant.h"
 #include "coverage_write.h"
 #include "host.h"
 #include "kudu_model.h"
 #include "kudu_vsum_model.h"
+#include "llrf_bench.h"
 
 using kudu::Cplx;
 using kudu::Descriptor;
 using kudu::TableEntry;
-using kudu_tb::AxiMasterOut;
-using kudu_tb::AxiMem;
-using kudu_tb::AxiSlaveOut;
-using kudu_tb::Host;
+using kudu_bench::c_data;
+using kudu_bench::c_efmt;
+using kudu_bench::clamp_bits;
+using kudu_bench::e_fmt;
+using kudu_bench::q_cal;
+using kudu_bench::q_data;
+using kudu_bench::q_gain;
 
 namespace {
 
@@ -42,10 +47,7 @@ constexpr int kNumCh = kudu_vsum::kNumCh;
 constexpr int kAdcDelay = kudu_vsum::kLatency;  // kudu_llrf takes the sum when it appears
 constexpr int kMaxStrobeToDac = 32;
 constexpr int kMaxStrobeToIf = 14;
-constexpr int kTrigHighCycles = 6;
-constexpr int kBusyRiseLimit = 12;
-constexpr uint64_t kMemBytes = 4ull << 20;
-constexpr int kProbeFrac = 16;  // probe gain, Q2.16
+using kudu_bench::kProbeFrac;
 constexpr double kTwoPi = 6.283185307179586;
 constexpr int64_t kPlantWHalfT = 257698038;  // omega_half*T = 0.015, E format
 constexpr uint32_t kFlagDone = 1u << 0;
@@ -56,63 +58,9 @@ constexpr int kSettleSamples = 20;            // flattop samples left to the fil
 
 int64_t sext(uint64_t raw, int width) { return kudu_vsum::sign_extend(raw, width); }
 
-int64_t clamp_bits(double value, int width) {
-  const double hi = std::ldexp(1.0, width - 1) - 1;
-  const double lo = -std::ldexp(1.0, width - 1);
-  return static_cast<int64_t>(std::max(lo, std::min(hi, std::floor(value + 0.5))));
-}
-int64_t q_data(double value) { return clamp_bits(value * std::ldexp(1.0, kDataW - 1), kDataW); }
-int64_t q_cal(double value) { return clamp_bits(value * std::ldexp(1.0, kDataW - 3), kDataW); }
-int64_t q_gain(double value) { return clamp_bits(value * std::ldexp(1.0, kDataW - 9), kDataW); }
-int64_t e_fmt(double value) { return clamp_bits(value * std::ldexp(1.0, 34), 32); }
-Cplx c_data(std::complex<double> value) { return {q_data(value.real()), q_data(value.imag())}; }
-Cplx c_efmt(std::complex<double> value) { return {e_fmt(value.real()), e_fmt(value.imag())}; }
-
-// One cavity probe: p = G * v + o (G in Q2.16, o in Q1.17), as an IF stream.
-struct Probe {
-  int64_t gain_re = 0, gain_im = 0;
-  int64_t off_re = 0, off_im = 0;
-};
-
-// The probes' IF samples for one tick from the plant's field v (Q1.17).
-void make_probes(const Probe probes[kNumCh], const Cplx& field, int phase, int64_t out[kNumCh]) {
-  for (int c = 0; c < kNumCh; ++c) {
-    const __int128 re = static_cast<__int128>(probes[c].gain_re) * field.re -
-                        static_cast<__int128>(probes[c].gain_im) * field.im;
-    const __int128 im = static_cast<__int128>(probes[c].gain_re) * field.im +
-                        static_cast<__int128>(probes[c].gain_im) * field.re;
-    const int64_t p_re =
-        kudu_vsum::sat_to(kudu_vsum::round_half_up(re, kProbeFrac) + probes[c].off_re, kDataW, nullptr);
-    const int64_t p_im =
-        kudu_vsum::sat_to(kudu_vsum::round_half_up(im, kProbeFrac) + probes[c].off_im, kDataW, nullptr);
-    out[c] = kudu_vsum::upconvert(p_re, p_im, phase, kDataW);
-  }
-}
-
-// The calibration set that undoes the probes: K_c = 1 / (n G_c), B = -sum K_c o_c.
-kudu_vsum::Set calibration(const Probe probes[kNumCh], uint32_t ch_en) {
-  kudu_vsum::Set set;
-  set.ch_en = ch_en;
-  int enabled = 0;
-  for (int c = 0; c < kNumCh; ++c) enabled += (ch_en >> c) & 1u;
-  std::complex<double> offset(0.0, 0.0);
-  for (int c = 0; c < kNumCh; ++c) {
-    const std::complex<double> gain(std::ldexp(static_cast<double>(probes[c].gain_re), -kProbeFrac),
-                                    std::ldexp(static_cast<double>(probes[c].gain_im), -kProbeFrac));
-    const std::complex<double> coef = 1.0 / (gain * static_cast<double>(std::max(enabled, 1)));
-    set.coef[c].re = clamp_bits(std::ldexp(coef.real(), kudu_vsum::kCoefFrac), kudu_vsum::kCoefW);
-    set.coef[c].im = clamp_bits(std::ldexp(coef.imag(), kudu_vsum::kCoefFrac), kudu_vsum::kCoefW);
-    if ((ch_en >> c) & 1u) {
-      const std::complex<double> quant(std::ldexp(static_cast<double>(set.coef[c].re), -kudu_vsum::kCoefFrac),
-                                       std::ldexp(static_cast<double>(set.coef[c].im), -kudu_vsum::kCoefFrac));
-      offset += quant * std::complex<double>(static_cast<double>(probes[c].off_re),
-                                             static_cast<double>(probes[c].off_im));
-    }
-  }
-  set.offset_re = clamp_bits(-offset.real(), kudu_vsum::kOffW);
-  set.offset_im = clamp_bits(-offset.imag(), kudu_vsum::kOffW);
-  return set;
-}
+using kudu_bench::calibration;
+using kudu_bench::make_probes;
+using kudu_bench::Probe;
 
 struct VsumExpect {
   uint64_t strobe = 0;
@@ -125,12 +73,7 @@ struct VsumExpect {
   bool flattop = false;
 };
 
-struct LlrfExpect {
-  uint64_t strobe = 0;
-  long tick = 0;
-  kudu::TickOut out;
-  bool pulse_sample = false;  // fill, flattop or decay: adc_delay is the pulse's
-};
+using LlrfExpect = kudu_bench::ModelTick;
 
 struct PulsePlan {
   Descriptor desc;
@@ -142,76 +85,22 @@ struct PulsePlan {
   uint64_t trig_cycle = 0;
 };
 
-class Bench {
+class Bench : public kudu_bench::LlrfBench<Vkudu_tb_vsum_bench> {
  public:
   Bench(VerilatedContext* ctx, uint32_t seed)
-      : ctx_(ctx),
-        top(new Vkudu_tb_vsum_bench{ctx}),
-        mem(kMemBytes, seed * 7919u + 11u, 8),
-        host(mem, seed * 104729u + 3u),
+      : LlrfBench(ctx, seed, kudu_bench::LlrfPins{true, kStartDelay, kAdcDelay}, 400000),
         llrf_model(kudu::Config{kDataW, kStateW}),
         vsum_model(kDataW),
         plant_rtl(kudu::Config{kDataW, kStateW}),
         plant_model(kudu::Config{kDataW, kStateW}),
         rng(seed) {}
 
-  void error(const std::string& what) {
-    ++errors;
-    if (errors <= 25) std::printf("ERROR cycle %llu: %s\n", static_cast<unsigned long long>(cycle), what.c_str());
-  }
-
-  // ---------------------------------------------------------------------------
-  // One clock cycle (inputs, AXI slave, observation, rising edge)
-  // ---------------------------------------------------------------------------
-  void step() {
-    if (cycle >= watchdog_limit) {
-      error("watchdog: the run passed its budget of " + std::to_string(watchdog_limit) + " cycles");
-      throw std::runtime_error("watchdog");
-    }
-    if (trig && cycle >= trig_off_at) trig = false;
-    irq_ack = ack_pending && cycle == ack_at;
-    if (irq_ack) ack_pending = false;
-    host.tick(cycle);
-    const AxiSlaveOut& slave = mem.drive(cycle);
-    apply_inputs(slave);
-    top->clk_i = 0;
-    top->eval();
-    mem.observe(cycle, read_master(), !rst_n);
-    monitor();
-    top->clk_i = 1;
-    top->eval();
-    ctx_->timeInc(1);
-    ++cycle;
-    if (ctx_->gotError() || ctx_->gotFinish()) {
-      error("RTL assertion failed or $stop/$finish reached (see above)");
-      throw std::runtime_error("RTL assertion");
-    }
-  }
-
-  void run(uint64_t cycles) {
-    for (uint64_t count = 0; count < cycles; ++count) step();
-  }
-
-  // ---------------------------------------------------------------------------
-  // Pulses
-  // ---------------------------------------------------------------------------
-  void goto_mid() {
-    const uint64_t stop = cycle + 3ull * div;
-    while (!(seen_strobe && cycle == last_strobe + div / 2)) {
-      if (cycle >= stop) throw std::runtime_error("no strobe");
-      step();
-    }
-  }
-
   // Trigger mid-sample: the boundary (busy_o rising) and the pulse's arming
   // come before the next tick, so the model chain takes them here.
   void trigger(PulsePlan& plan) {
     goto_mid();
-    cfg_desc_addr = static_cast<uint32_t>(plan.addr);
-    mem.set_attrs(kRdCache, kRdProt, kWrCache, kWrProt);
+    raise_trigger(plan.addr);
     plan.trig_cycle = cycle;
-    trig = true;
-    trig_off_at = cycle + kTrigHighCycles;
     running = &plan;
     delay_loaded = true;
     vsum_model.boundary(vsum_shadow);
@@ -235,16 +124,8 @@ class Bench {
                        uint32_t decay) {
     PulsePlan plan;
     const uint32_t n_all = fill + flat + decay;
-    const uint64_t cap_bytes = 8ull * (n_all + 8);
-    const uint64_t ucap = host.alloc(cap_bytes, 64);
-    const uint64_t vcap = host.alloc(cap_bytes, 64);
-    plan.status_base = host.alloc(32, 32);
-    mem.allow_writes(ucap, ucap + cap_bytes);
-    mem.allow_writes(vcap, vcap + cap_bytes);
-    mem.allow_writes(plan.status_base, plan.status_base + 32);
-    host.fill_canary(ucap, n_all + 8);
-    host.fill_canary(vcap, n_all + 8);
-    host.fill_canary(plan.status_base, Host::kStatusWords);
+    const Captures caps = alloc_captures(n_all);
+    plan.status_base = alloc_status();
 
     // Set point and feed-forward for the plant (no detuning in the tables;
     // feedback takes the plant's small detuning out).
@@ -265,13 +146,9 @@ class Bench {
       ff.push_back(c_data(ff_value));
       gain_tab.push_back({q_gain(gain), 0});
     }
-    const uint64_t bytes = 8ull * std::max<size_t>(sp.size(), 1);
-    const uint64_t sp_base = host.alloc(bytes, 8);
-    const uint64_t gain_base = host.alloc(bytes, 8);
-    const uint64_t ff_base = host.alloc(bytes, 8);
-    host.write_table(sp_base, sp);
-    host.write_table(gain_base, gain_tab);
-    host.write_table(ff_base, ff);
+    const uint64_t sp_base = place_table(sp);
+    const uint64_t gain_base = place_table(gain_tab);
+    const uint64_t ff_base = place_table(ff);
 
     Descriptor desc;
     desc.tag = host.new_tag();
@@ -286,8 +163,8 @@ class Bench {
     desc.sp_base = static_cast<uint32_t>(sp_base);
     desc.gain_base = static_cast<uint32_t>(gain_base);
     desc.ff_base = static_cast<uint32_t>(ff_base);
-    desc.ucap_base = static_cast<uint32_t>(ucap);
-    desc.vcap_base = static_cast<uint32_t>(vcap);
+    desc.ucap_base = static_cast<uint32_t>(caps.ucap);
+    desc.vcap_base = static_cast<uint32_t>(caps.vcap);
     desc.status_base = static_cast<uint32_t>(plan.status_base);
     desc.c = {q_cal(1.0), 0};  // the sum is already calibrated
     desc.d = {q_cal(1.0), 0};
@@ -295,8 +172,7 @@ class Bench {
     desc.f = plant_f;
     desc.w_half_t = kPlantWHalfT;
     plan.desc = desc;
-    plan.addr = host.alloc(128, 128);
-    host.place_descriptor(plan.addr, desc, cycle);
+    plan.addr = place_descriptor(desc);
     plan.tables = host.read_tables(desc);
     return plan;
   }
@@ -305,12 +181,6 @@ class Bench {
   // State
   // ---------------------------------------------------------------------------
   static constexpr uint32_t kStartDelay = 3;
-  static constexpr uint32_t kRdCache = 0x3, kRdProt = 0x2, kWrCache = 0x3, kWrProt = 0x2;
-
-  VerilatedContext* ctx_;
-  std::unique_ptr<Vkudu_tb_vsum_bench> top;
-  AxiMem mem;
-  Host host;
   kudu::Model llrf_model;
   kudu_vsum::Model vsum_model;
   kudu::Emulator plant_rtl, plant_model;
@@ -321,20 +191,8 @@ class Bench {
   kudu_vsum::Set vsum_shadow;
   std::mt19937 rng;
 
-  int div = 128;
-  uint64_t cycle = 0;
-  uint64_t watchdog_limit = 400000;
-  bool rst_n = false;
-  bool trig = false;
-  uint64_t trig_off_at = 0;
-  bool irq_ack = false, ack_pending = false, irq_prev = false;
-  uint64_t ack_at = 0;
-  uint32_t cfg_desc_addr = 0;
   PulsePlan* running = nullptr;
-  bool busy_prev = false;
 
-  bool seen_strobe = false;
-  uint64_t last_strobe = 0;
   long rtl_ticks = 0, model_ticks = 0;
   int64_t ch_data[kNumCh] = {};
   Cplx model_dac_prev;
@@ -342,11 +200,8 @@ class Bench {
   bool delay_loaded = false;  // a trigger has loaded kudu_llrf's adc_delay
   int64_t prev_if_out = 0;
   std::deque<VsumExpect> vsum_q;
-  std::deque<LlrfExpect> llrf_q;
-  std::deque<LlrfExpect> mon_q;
 
-  int errors = 0;
-  long vsum_checked = 0, dac_checked = 0, mon_checked = 0, probe_checked = 0;
+  long vsum_checked = 0, probe_checked = 0;
   int strobe_to_if_min = 1 << 30, strobe_to_if_max = -1;
   int strobe_to_dac_min = 1 << 30, strobe_to_dac_max = -1;
   double cal_error_max = 0.0;      // flattop, calibrated sum against the plant field, LSB
@@ -354,89 +209,16 @@ class Bench {
   int boundaries = 0;
 
  private:
-  void apply_inputs(const AxiSlaveOut& slave) {
-    top->rst_ni = rst_n;
-    top->cfg_enable_i = 1;
-    top->cfg_irq_en_i = 1;
-    top->cfg_desc_addr_i = cfg_desc_addr;
-    top->cfg_start_delay_i = kStartDelay;
-    top->cfg_rd_cache_i = kRdCache;
-    top->cfg_rd_prot_i = kRdProt;
-    top->cfg_wr_cache_i = kWrCache;
-    top->cfg_wr_prot_i = kWrProt;
-    top->cfg_adc_delay_i = kAdcDelay;
-    top->trig_i = trig;
+  void drive_inputs() override {
     top->interlock_i = 0;
-    top->irq_ack_i = irq_ack;
     top->sat_clear_i = 0;
     uint32_t words[kudu_vsum::kCfgWords];
     kudu_vsum::pack_cfg(vsum_shadow, words);
     for (int word = 0; word < kudu_vsum::kCfgWords; ++word) top->vsum_cfg_i[word] = words[word];
     drive_channels();
-    top->aw_ready_i = slave.aw_ready;
-    top->w_ready_i = slave.w_ready;
-    top->b_valid_i = slave.b_valid;
-    top->b_id_i = slave.b_id;
-    top->b_resp_i = slave.b_resp;
-    top->ar_ready_i = slave.ar_ready;
-    top->r_valid_i = slave.r_valid;
-    top->r_id_i = slave.r_id;
-    top->r_data_i = slave.r_data;
-    top->r_resp_i = slave.r_resp;
-    top->r_last_i = slave.r_last;
   }
 
-  void drive_channels() {
-    uint32_t words[5] = {0, 0, 0, 0, 0};
-    for (int c = 0; c < kNumCh; ++c) {
-      const uint64_t raw = static_cast<uint64_t>(ch_data[c]) & ((1u << kDataW) - 1);
-      for (int bit = 0; bit < kDataW; ++bit) {
-        const int pos = c * kDataW + bit;
-        if ((raw >> bit) & 1u) words[pos / 32] |= 1u << (pos % 32);
-      }
-    }
-    for (int word = 0; word < 5; ++word) top->ch_data_i[word] = words[word];
-  }
-
-  AxiMasterOut read_master() const {
-    AxiMasterOut master;
-    master.aw_valid = top->aw_valid_o;
-    master.aw_id = top->aw_id_o;
-    master.aw_addr = top->aw_addr_o;
-    master.aw_len = top->aw_len_o;
-    master.aw_size = top->aw_size_o;
-    master.aw_burst = top->aw_burst_o;
-    master.aw_lock = top->aw_lock_o;
-    master.aw_cache = top->aw_cache_o;
-    master.aw_prot = top->aw_prot_o;
-    master.aw_qos = top->aw_qos_o;
-    master.w_valid = top->w_valid_o;
-    master.w_data = top->w_data_o;
-    master.w_strb = top->w_strb_o;
-    master.w_last = top->w_last_o;
-    master.b_ready = top->b_ready_o;
-    master.ar_valid = top->ar_valid_o;
-    master.ar_id = top->ar_id_o;
-    master.ar_addr = top->ar_addr_o;
-    master.ar_len = top->ar_len_o;
-    master.ar_size = top->ar_size_o;
-    master.ar_burst = top->ar_burst_o;
-    master.ar_lock = top->ar_lock_o;
-    master.ar_cache = top->ar_cache_o;
-    master.ar_prot = top->ar_prot_o;
-    master.ar_qos = top->ar_qos_o;
-    master.r_ready = top->r_ready_o;
-    return master;
-  }
-
-  static int64_t lane(const uint32_t* words, int c) {
-    uint64_t raw = 0;
-    for (int bit = 0; bit < kDataW; ++bit) {
-      const int pos = c * kDataW + bit;
-      if ((words[pos / 32] >> (pos % 32)) & 1u) raw |= uint64_t{1} << bit;
-    }
-    return sext(raw, kDataW);
-  }
+  void drive_channels() { kudu_bench::drive_probe_pins(*top, ch_data); }
 
   // The model chain's tick n: plant, probes, vector sum, kudu_llrf.
   void model_tick(const int64_t rtl_probes[kNumCh]) {
@@ -493,12 +275,8 @@ class Bench {
     ++model_ticks;
   }
 
-  void monitor() {
-    if (!rst_n) return;
-    const bool strobe = top->adc_strobe_o;
-    const bool busy = top->busy_o;
-
-    if (strobe) {
+  void monitor() override {
+    if (top->adc_strobe_o) {
       // RTL chain: the plant takes the DAC pins as they are held now (the
       // previous sample's update), then the probes for this tick go on the
       // channel pins before this cycle's edge.
@@ -509,8 +287,6 @@ class Bench {
       top->eval();
       ++rtl_ticks;
       model_tick(ch_data);
-      last_strobe = cycle;
-      seen_strobe = true;
     }
 
     if (top->boundary_o) ++boundaries;
@@ -529,70 +305,16 @@ class Bench {
       }
     }
 
-    if (top->dac_update_o) {
-      if (llrf_q.empty()) {
-        error("dac_update_o with no sample in flight");
-      } else {
-        const LlrfExpect want = llrf_q.front();
-        llrf_q.pop_front();
-        const int latency = static_cast<int>(cycle - want.strobe);
-        if (want.pulse_sample) {
-          strobe_to_dac_min = std::min(strobe_to_dac_min, latency);
-          strobe_to_dac_max = std::max(strobe_to_dac_max, latency);
-        }
-        const Cplx dac{sext(top->dac_i_o, kDataW), sext(top->dac_q_o, kDataW)};
-        ++dac_checked;
-        if (dac != want.out.dac) {
-          error("tick " + std::to_string(want.tick) + ": DAC (" + std::to_string(dac.re) + ", " +
-                std::to_string(dac.im) + "), model (" + std::to_string(want.out.dac.re) + ", " +
-                std::to_string(want.out.dac.im) + ")");
-        }
-      }
+    LlrfExpect want;
+    if (check_dac_update(&want) && want.pulse_sample) {
+      const int latency = static_cast<int>(cycle - want.strobe);
+      strobe_to_dac_min = std::min(strobe_to_dac_min, latency);
+      strobe_to_dac_max = std::max(strobe_to_dac_max, latency);
     }
+    check_monitor_sample();
 
-    if (top->mon_valid_o) {
-      if (mon_q.empty()) {
-        error("kudu_llrf monitor sample the model does not have");
-      } else {
-        const LlrfExpect want = mon_q.front();
-        mon_q.pop_front();
-        const kudu::TickOut& out = want.out;
-        const Cplx mon_u{sext(top->mon_u_i_o, kDataW), sext(top->mon_u_q_o, kDataW)};
-        const Cplx mon_v{sext(top->mon_v_i_o, kDataW), sext(top->mon_v_q_o, kDataW)};
-        ++mon_checked;
-        if (mon_u != out.mon_u || mon_v != out.mon_v || static_cast<int>(top->mon_index_o) != out.mon_index ||
-            static_cast<int>(top->mon_phase_o) != out.mon_phase || (top->mon_first_o != 0) != out.mon_first ||
-            (top->mon_last_o != 0) != out.mon_last) {
-          error("tick " + std::to_string(want.tick) + ": monitor sample " + std::to_string(top->mon_index_o) +
-                " v (" + std::to_string(mon_v.re) + ", " + std::to_string(mon_v.im) + ") differs from the model's " +
-                std::to_string(out.mon_index) + " v (" + std::to_string(out.mon_v.re) + ", " +
-                std::to_string(out.mon_v.im) + ")");
-        }
-      }
-    }
-
-    // Pulse begin and end from busy_o; the status record against the model.
-    if (running != nullptr) {
-      if (!running->started) {
-        if (busy) {
-          running->started = true;
-          if (!top->boundary_o) error("busy_o rose without the boundary strobe");
-          if (cycle - running->trig_cycle > kBusyRiseLimit) error("busy_o rose late");
-        } else if (cycle - running->trig_cycle > kBusyRiseLimit) {
-          error("trigger not taken");
-          throw std::runtime_error("trigger not taken");
-        }
-      } else if (!busy && busy_prev) {
-        end_pulse(*running);
-      }
-    }
-    const bool irq = top->irq_o;
-    if (irq && !irq_prev) {
-      ack_pending = true;
-      ack_at = cycle + 3;
-    }
-    irq_prev = irq;
-    busy_prev = busy;
+    // Pulse end from busy_o; the status record against the model.
+    if (pulse_edge(running) == kudu_bench::BusyEdge::Fell) end_pulse(*running);
   }
 
   void check_vsum(const VsumExpect& want) {
@@ -605,7 +327,7 @@ class Bench {
               static_cast<int>(top->vsum_mon_phase_o) == s.phase && (top->vsum_mon_sat_o != 0) == s.sat &&
               (top->vsum_sat_o != 0) == want.sat && static_cast<int>(top->vsum_sat_count_o) == want.sat_count;
     for (int c = 0; c < kNumCh; ++c) {
-      ok = ok && lane(top->vsum_ch_i_o.data(), c) == s.ch_i[c] && lane(top->vsum_ch_q_o.data(), c) == s.ch_q[c];
+      ok = ok && kudu_bench::probe_lane(top->vsum_ch_i_o.data(), c) == s.ch_i[c] && kudu_bench::probe_lane(top->vsum_ch_q_o.data(), c) == s.ch_q[c];
     }
     uint32_t words[kudu_vsum::kCfgWords];
     for (int word = 0; word < kudu_vsum::kCfgWords; ++word) words[word] = top->vsum_active_o[word];
@@ -643,12 +365,8 @@ class Bench {
 }  // namespace
 
 int main(int argc, char** argv) {
-  auto ctx = std::make_unique<VerilatedContext>();
-  ctx->commandArgs(argc, argv);
-  kudu_cov::arm(ctx.get());
-  ctx->fatalOnError(false);
-  const char* seed_arg = ctx->commandArgsPlusMatch("seed=");
-  const uint32_t seed = (seed_arg && *seed_arg) ? static_cast<uint32_t>(std::stoul(std::string(seed_arg).substr(6))) : 1u;
+  auto ctx = kudu_bench::open_context(argc, argv);
+  const uint32_t seed = kudu_bench::seed_plusarg(ctx.get());
 
   Bench bench(ctx.get(), seed);
   bench.trace = ctx->commandArgsPlusMatch("trace")[0] != '\0';
