@@ -899,6 +899,12 @@ done            irq set on entry; status_o       next cycle: idle
 - The record is frozen when the drain ends; triggers in status and done are
   ignored and not counted.
 - ``force_zero`` is high from reset until the first active-set load.
+- Each DAC value holds for its sample period, as a sample-and-hold does. A
+  pulse that ends on a fill or flattop sample (decay_len = 0) keeps that
+  sample's drive on the DAC pins until the next sample's DAC update, which
+  zeroes it; ``busy_o`` may already be low by then. ``top.sby``'s drive
+  property is stated per sample for this reason: a DAC value is non-zero only
+  if its DAC-load cycle fell in fill or flattop of a loaded, unaborted pulse.
 - After a normal end the last sample's role holds until the next tick; nothing
   takes the role outside a DAC-load cycle.
 - A bus error that drains in after a normal end only adds its flag; done stays.

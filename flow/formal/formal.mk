@@ -4,7 +4,8 @@
 FORMAL_OUT = $(BUILD)/formal
 FORMAL_PROOFS := fifo-control fifo-order axi_master prefetch-bl8 prefetch-bl16 sequencer-default sequencer-aw24 \
   capture-bl8 capture-bl4 capture-status8 capture-status2 desc_fetch-default desc_fetch-aw20 \
-  vsum-default vsum-w16 predistort-bank interlock-latch lsq-default lsq-l3 detune_est-swap detune_est-record
+  vsum-default vsum-w16 predistort-bank interlock-latch lsq-default lsq-l3 detune_est-swap detune_est-record \
+  top-drive top-set top-count top-drive500 top-set500 top-count500
 FORMAL_JOBS ?= 4
 FORMAL_TIMEOUT ?= 600
 FORMAL_RESULTS = $(addprefix $(FORMAL_OUT)/,$(addsuffix .result,$(FORMAL_PROOFS)))
