@@ -25,6 +25,10 @@ package kudu_pkg;
   localparam int unsigned PoleHypSteps = 36;
   localparam int unsigned PoleCircSteps = 34;
   localparam int unsigned PoleCircFirstShift = 3;  // circular step s shifts by 3 + s
+  // Icarus 13, which reads this package only for its types in the gate-level
+  // reset check, cannot read unpacked array parameters: it defines
+  // KUDU_TYPES_ONLY and skips the step tables, which only kudu_pole uses.
+`ifndef KUDU_TYPES_ONLY
   // Hyperbolic steps: shift i of each step (4 and 13 repeat)
   localparam logic [6-1:0] PoleHypShift[36] = '{
       6'd3,
@@ -140,6 +144,7 @@ package kudu_pkg;
       40'h0000000008,
       40'h0000000004
   };
+`endif
   // round(2^38 / (Kh * Kc)): Kh, Kc the products of sqrt(1 - 2^-2i), sqrt(1 + 2^-2i) over the steps
   localparam logic [PoleW-1:0] PoleX0 = 40'h40223b694f;
 

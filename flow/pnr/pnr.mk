@@ -97,7 +97,7 @@ pnr-gl-harness: pnr-tools $(PNR_GL_BIN)
 # Icarus from X: no cell is given a value, reset alone must make every control output known.
 pnr-gl-reset: pnr-tools $(PNR_NETLIST)
 	@mkdir -p $(PNR_OUT)
-	iverilog -g2012 -o $(PNR_OUT)/gl_reset.vvp -s kudu_gl_reset_tb rtl/kudu_pkg.sv \
+	iverilog -g2012 -DKUDU_TYPES_ONLY -o $(PNR_OUT)/gl_reset.vvp -s kudu_gl_reset_tb rtl/kudu_pkg.sv \
 	  flow/pnr/kudu_gl_reset_tb.sv $(PNR_NETLIST) $(PNR_CELLS_ICARUS) > $(PNR_OUT)/gl_reset_build.log 2>&1 \
 	  || { grep -v 'sorry: ifnone' $(PNR_OUT)/gl_reset_build.log | tail -n 30; exit 1; }
 	vvp -n $(PNR_OUT)/gl_reset.vvp > $(PNR_OUT)/gl_reset.log 2>&1 || { tail -n 30 $(PNR_OUT)/gl_reset.log; exit 1; }
