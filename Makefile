@@ -75,8 +75,8 @@ $(foreach r,$(RUNS),$(eval $(call test_run,$(r))))
 
 test-build: $(foreach t,$(TESTS),$(BUILD)/v/$(t)/V$($(t)_TOP)) $(sort $(foreach r,$(RUNS),$($(r)_DEPS)))
 
-# The binaries build a few at a time (each Verilator build compiles in parallel too).
-BUILD_JOBS ?= 4
+# The binaries build one per core at a time (each Verilator build compiles in parallel too).
+BUILD_JOBS ?= $(shell nproc)
 test:
 	@$(MAKE) --no-print-directory -j$(BUILD_JOBS) test-build
 	@BUILD=$(BUILD) bash tb/run_tests.sh $(RUNS)

@@ -5,10 +5,13 @@ Reads the data file that verilator_coverage merged from every run. Points are
 keyed by source position only, so a module counts once however many tests and
 parameter sets instantiate it (write-info's branch records are per instance).
 Lines: every line a statement block or branch body spans. Branches: every decision
-outcome (if, else, else-if, case item, both arms of ?:). Prints the per-file
-table, the uncovered lines, the test-plan cover points, MEASURED and RESULT.
+outcome (if, else, else-if, case item, both arms of ?:). Every rtl/*.sv that holds
+a module must have points. Prints the per-file and per-top tables, the figures
+before and after the listed exclusions, the uncovered lines, the test-plan cover
+points, MEASURED and RESULT.
 """
 import argparse
+import glob
 import os
 import re
 import sys
@@ -57,26 +60,48 @@ def span_lines(span, line):
     return lines or {line}
 
 
-def sim_only_lines(source):
-    """Lines inside `ifndef SYNTHESIS or `ifdef FORMAL regions (nesting kept)."""
-    excluded = set()
-    stack = []  # one flag per open conditional: does it open an excluded region?
+def conditional_lines(source):
+    """Lines inside simulation-only regions (`ifndef SYNTHESIS, `ifdef FORMAL) and
+    lines inside synthesis-only regions (`ifdef SYNTHESIS, the `else of `ifndef
+    SYNTHESIS), nesting kept. The `else of `ifdef SYNTHESIS is the simulation view
+    of the design (a RAM model), so it is neither."""
+    sim_only, synth_only = set(), set()
+    stack = []  # [region of the open conditional: "sim", "synth" or ""]
     for number, text in enumerate(source, start=1):
         directive = text.strip()
-        if re.match(r"`ifn?def\b", directive):
-            opens = bool(re.match(r"`ifndef\s+SYNTHESIS\b|`ifdef\s+FORMAL\b", directive))
-            stack.append(opens)
-        inside = any(stack)
+        opening = re.match(r"`(ifn?def)\s+(\w+)", directive)
+        if opening:
+            test, macro = opening.groups()
+            region = ""
+            if (test, macro) in (("ifndef", "SYNTHESIS"), ("ifdef", "FORMAL")):
+                region = "sim"
+            elif (test, macro) == ("ifdef", "SYNTHESIS"):
+                region = "synth"
+            stack.append([region, test, macro])
+        elif re.match(r"`else\b", directive) and stack:
+            region, test, macro = stack[-1]
+            stack[-1][0] = "synth" if (test, macro) == ("ifndef", "SYNTHESIS") else ""
+        inside = [entry[0] for entry in stack]
+        if "sim" in inside:
+            sim_only.add(number)
+        if "synth" in inside:
+            synth_only.add(number)
         if re.match(r"`endif\b", directive) and stack:
             stack.pop()
-        if inside:
-            excluded.add(number)
-    return excluded
+    return sim_only, synth_only
+
+
+def simulated_module(source, synth_only):
+    """True when the file declares a module outside a synthesis-only region."""
+    return any(re.match(r"\s*module\s+\w", text) and number not in synth_only
+               for number, text in enumerate(source, start=1))
 
 
 def read_exclusions(path):
     """`file | code on the line | reason`, one exclusion per line; a line
-    ending in "begin" stands for its whole block."""
+    ending in "begin" stands for its whole block and a function's first line
+    for the function; "anchor ... code" names the first line holding code after
+    the one line holding anchor."""
     entries = []
     for number, raw in enumerate(open(path), start=1):
         text = raw.rstrip("\n")
@@ -87,6 +112,25 @@ def read_exclusions(path):
             sys.exit(f"{path}:{number}: expected 'file | code | reason'")
         entries.append((number, parts[0], parts[1], parts[2]))
     return entries
+
+
+def find_line(source, code):
+    """The one line an exclusion's code names: the only line holding it, or, for
+    "anchor ... code", the first line holding code after the only line holding
+    anchor (for text that repeats, such as the same test in two functions)."""
+    anchor, _, target = code.rpartition(" ... ")
+    start = 0
+    if anchor:
+        anchors = [i for i, text in enumerate(source, start=1) if anchor in text]
+        if len(anchors) != 1:
+            return 0, f"anchor '{anchor}' matches {len(anchors)} lines"
+        start = anchors[0]
+        after = [i for i, text in enumerate(source, start=1) if i > start and target in text]
+        return (after[0], "") if after else (0, f"'{target}' not found after its anchor")
+    lines = [i for i, text in enumerate(source, start=1) if target in text]
+    if len(lines) != 1:
+        return 0, f"'{target}' matches {len(lines)} lines"
+    return lines[0], ""
 
 
 def read_plan(path):
@@ -100,8 +144,22 @@ def read_plan(path):
     return plan
 
 
+def read_tops():
+    """Each top's file list rtl/<top>.f -> [rtl/*.sv in it]."""
+    tops = {}
+    for name in sorted(glob.glob("rtl/*.f")):
+        files = [line.strip() for line in open(name) if line.strip().endswith(".sv")]
+        tops[os.path.basename(name)[:-2]] = files
+    return tops
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
+
+
+def figures(counts):
+    return (f"{counts[0]:>6}/{counts[1]:<6} {percent(counts[0], counts[1]):>6.1f}% "
+            f"{counts[2]:>6}/{counts[3]:<6} {percent(counts[2], counts[3]):>7.1f}%")
 
 
 def main():
@@ -114,7 +172,8 @@ def main():
     parser.add_argument("--runs", required=True)
     parser.add_argument("--line-min", type=float, required=True)
     parser.add_argument("--branch-min", type=float, required=True)
-    parser.add_argument("--show", type=int, default=40, help="uncovered lines to list")
+    parser.add_argument("--compiled", default="", help="rtl/*.sv that some test binary compiles")
+    parser.add_argument("--show", type=int, default=60, help="uncovered lines to list")
     args = parser.parse_args()
     problems = []
 
@@ -134,8 +193,8 @@ def main():
                 problems.append(f"run {run} {result}")
 
     points, spans = read_points(args.dat)
-    rtl = sorted(set(key[0] for key in points if RTL_FILE.match(key[0])))
-    if not rtl:
+    measured = set(key[0] for key in points if RTL_FILE.match(key[0]))
+    if not measured:
         sys.exit("coverage: no rtl/*.sv points in " + args.dat)
     line_hits = defaultdict(lambda: defaultdict(int))  # file -> {line: hits}
     branch_hits = defaultdict(dict)  # file -> {point key: hits}
@@ -152,22 +211,51 @@ def main():
         if (kind, comment) in DECISIONS:
             branch_hits[name][key] = hits
 
+    # Every rtl/*.sv is measured: a file that holds a simulated module must be
+    # compiled by some test binary. A compiled file may still have no points
+    # (Verilator counts no line or branch of continuous assignments and instances).
+    compiled = set(args.compiled.split())
+    rtl = sorted(set(glob.glob("rtl/*.sv")) | measured)
+    unmeasured = []
+    for name in rtl:
+        if name in measured:
+            continue
+        source = open(name).read().splitlines()
+        _sim, synth = conditional_lines(source)
+        if not simulated_module(source, synth):
+            unmeasured.append(name + ": package or synthesis-only view, no run-time statements")
+        elif name in compiled:
+            unmeasured.append(name + ": compiled, no line or branch points "
+                              "(continuous assignments and instances only)")
+        else:
+            problems.append(f"{name} is compiled by no test binary")
+            unmeasured.append(name + ": compiled by no test binary")
+
     # Exclusions: every one must match exactly one line of its file.
     by_file = defaultdict(dict)  # file -> {line: reason}
+    spans_of = []  # (exclusion number, file, lines)
     for number, name, code, reason in read_exclusions(args.exclusions):
         if not os.path.exists(name):
             problems.append(f"exclusion {number}: no file {name}")
             continue
-        lines = [i for i, text in enumerate(open(name), start=1) if code in text]
-        if len(lines) != 1:
-            problems.append(f"exclusion {number}: '{code}' matches {len(lines)} lines of {name}")
+        first, why = find_line(open(name).read().splitlines(), code)
+        if not first:
+            problems.append(f"exclusion {number}: {why} in {name}")
             continue
-        first = lines[0]
+        code = code.split(" ... ")[-1]
         span = [first]
+        source = open(name).read().splitlines()
+        # A function's first line excludes the function, to its endfunction.
+        if code.lstrip().startswith("function"):
+            span = []
+            for num in range(first, len(source) + 1):
+                span.append(num)
+                if source[num - 1].strip().startswith("endfunction"):
+                    break
         # A line ending in "begin" excludes its whole block, to the matching end.
         if code.rstrip().endswith("begin"):
-            source = open(name).read().splitlines()
             depth = 0
+            span = []
             for num in range(first, len(source) + 1):
                 text = re.sub(r"//.*", "", source[num - 1])
                 depth += len(re.findall(r"\bbegin\b", text)) - len(re.findall(r"\bend\b", text))
@@ -176,21 +264,37 @@ def main():
                     break
         for num in span:
             by_file[name][num] = reason
+        spans_of.append((number, name, span))
 
-    rows = []
+    # An exclusion is needed only while one of its points goes unhit.
+    for number, name, span in spans_of:
+        hits = [line_hits[name][num] for num in span if num in line_hits[name]]
+        hits += [h for (_n, num, _c, _k, _b), h in branch_hits[name].items() if num in span]
+        if not hits:
+            problems.append(f"exclusion {number}: no coverage point on its lines of {name}")
+        elif min(hits) > 0:
+            problems.append(f"exclusion {number}: every point on its lines of {name} is hit; not needed")
+
+    rows = {}
     uncovered = []
-    total = [0, 0, 0, 0]  # lines hit, lines, branches hit, branches
+    total = [0, 0, 0, 0]  # lines hit, lines, branches hit, branches (after exclusions)
+    raw_total = [0, 0, 0, 0]  # the same before the listed exclusions
     excluded_points = [0, 0, 0]  # sim-only lines, listed lines, listed branches
     for name in rtl:
+        if name not in measured:
+            continue
         source = open(name).read().splitlines() if os.path.exists(name) else []
-        sim_only = sim_only_lines(source)
+        sim_only, _synth = conditional_lines(source)
         listed = by_file.get(name, {})
         lines_of = line_hits[name]
         counts = [0, 0, 0, 0]
+        raw = [0, 0, 0, 0]
         for num, hits in lines_of.items():
             if num in sim_only:
                 excluded_points[0] += 1
                 continue
+            raw[1] += 1
+            raw[0] += hits > 0
             if num in listed:
                 excluded_points[1] += 1
                 continue
@@ -200,6 +304,8 @@ def main():
         for (_name, num, _column, _kind, branch), hits in branch_hits[name].items():
             if num in sim_only:
                 continue
+            raw[3] += 1
+            raw[2] += hits > 0
             if num in listed:
                 excluded_points[2] += 1
                 continue
@@ -212,21 +318,42 @@ def main():
             text = source[num - 1].strip() if num <= len(source) else ""
             what = "line" if lines_of.get(num, 1) == 0 else "branch " + "/".join(missed_branches[num])
             uncovered.append((name, num, what, text))
-        rows.append((name, counts))
+        rows[name] = (counts, raw)
         for i in range(4):
             total[i] += counts[i]
+            raw_total[i] += raw[i]
 
     print()
-    print(f"{'file':28} {'lines':>13} {'line %':>7} {'branches':>13} {'branch %':>8}")
-    for name, counts in rows:
-        print(f"{name:28} {counts[0]:>6}/{counts[1]:<6} {percent(counts[0], counts[1]):>6.1f}% "
-              f"{counts[2]:>6}/{counts[3]:<6} {percent(counts[2], counts[3]):>7.1f}%")
+    print(f"{'file':34} {'lines':>13} {'line %':>7} {'branches':>13} {'branch %':>8}")
+    for name, (counts, _raw) in rows.items():
+        print(f"{name:34} {figures(counts)}")
     line_pct = percent(total[0], total[1])
     branch_pct = percent(total[2], total[3])
-    print(f"{'total':28} {total[0]:>6}/{total[1]:<6} {line_pct:>6.1f}% "
-          f"{total[2]:>6}/{total[3]:<6} {branch_pct:>7.1f}%")
+    raw_line_pct = percent(raw_total[0], raw_total[1])
+    raw_branch_pct = percent(raw_total[2], raw_total[3])
+    print(f"{'total':34} {figures(total)}")
+    print(f"{'total before the listed exclusions':34} {figures(raw_total)}")
     print(f"excluded: {excluded_points[0]} assertion-section lines (`ifndef SYNTHESIS, `ifdef FORMAL), "
           f"{excluded_points[1]} lines and {excluded_points[2]} branches listed in {args.exclusions}")
+    for text in unmeasured:
+        print(f"no points: {text}")
+
+    # Per top: the files of its list; a file shared by several tops counts with
+    # the points that any run reached, whichever top that run built.
+    tops = read_tops()
+    if tops:
+        print()
+        print(f"{'top (files of rtl/<top>.f)':34} {'lines':>13} {'line %':>7} {'branches':>13} {'branch %':>8}"
+              "   before exclusions")
+        for top, files in tops.items():
+            after, before = [0, 0, 0, 0], [0, 0, 0, 0]
+            for name in files:
+                if name in rows:
+                    for i in range(4):
+                        after[i] += rows[name][0][i]
+                        before[i] += rows[name][1][i]
+            print(f"{top:34} {figures(after)}   {percent(before[0], before[1]):5.1f}% "
+                  f"{percent(before[2], before[3]):5.1f}%")
 
     if uncovered:
         print(f"\nuncovered ({len(uncovered)} lines; first {min(args.show, len(uncovered))}, "
@@ -253,6 +380,7 @@ def main():
                    if (name, point) not in planned and RTL_FILE.match(name))
     if extra:
         print(f"\ncover properties outside the test plan: {', '.join(extra)}")
+        problems.append(f"{len(extra)} cover properties of rtl/*.sv not in the test plan")
     if missed:
         print("\ntest-plan cover points missed:")
         for text in missed:
@@ -267,7 +395,10 @@ def main():
 
     print()
     print(f"MEASURED coverage_line={line_pct:.1f}% coverage_branch={branch_pct:.1f}% "
-          f"cover_points={hit}/{len(plan)}")
+          f"cover_points={hit}/{len(plan)} lines={total[0]}/{total[1]} branches={total[2]}/{total[3]} "
+          f"before_exclusions_line={raw_line_pct:.1f}% before_exclusions_branch={raw_branch_pct:.1f}% "
+          f"before_exclusions_lines={raw_total[0]}/{raw_total[1]} "
+          f"before_exclusions_branches={raw_total[2]}/{raw_total[3]}")
     verdict = "PASS" if not problems else "FAIL"
     print(f"RESULT coverage {verdict}" + (": " + "; ".join(problems) if problems else ""))
     return 0 if not problems else 1

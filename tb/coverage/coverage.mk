@@ -1,7 +1,8 @@
 # make coverage: every Verilator test binary rebuilt with line, branch and
 # cover-property coverage, every run that starts one replayed on the coverage
 # builds, the data merged, and the sign-off bars of rtl/*.sv checked
-# (tb/coverage/cov_report.py). Read after the Makefile defines BIN_<bin>.
+# (tb/coverage/cov_report.py), per file and per top. Read after the Makefile
+# defines BIN_<bin>.
 COV_DIR := $(BUILD)/cov
 COV_JOBS ?= 8
 COV_LINE_MIN ?= 90
@@ -20,6 +21,9 @@ COV_BINS := $(foreach t,$(TESTS),$(COV_DIR)/v/$(t)/V$($(t)_TOP))
 # may start several binaries.
 COV_TEST_BINS := $(foreach t,$(TESTS),$(BIN_$(t)))
 COV_RUNS := $(foreach r,$(RUNS),$(if $(filter $(COV_TEST_BINS),$($(r)_DEPS)),$(r)))
+# The rtl/*.sv that some test binary compiles: the report checks that every
+# design file is among them.
+COV_RTL_COMPILED := $(sort $(filter rtl/%.sv,$(foreach t,$(TESTS),$($(t)_RTL))))
 $(foreach t,$(TESTS),$(eval COV_NAME_$(COV_DIR)/v/$(t)/V$($(t)_TOP) := $(t)))
 cov_arg = $(if $(COV_NAME_$(2)),$(2) +verilator+coverage+file+$(COV_DIR)/dat/$(1).$(COV_NAME_$(2)).dat,$(2))
 cov_cmd = $(foreach token,$(subst $(BUILD)/,$(COV_DIR)/,$($(1)_CMD)),$(call cov_arg,$(1),$(token)))
@@ -53,4 +57,5 @@ coverage: cov-bins
 	python3 tb/coverage/cov_report.py --dat $(COV_DIR)/merged.dat \
 	  --exclusions tb/coverage/exclusions.txt --plan tb/coverage/test_plan.rst \
 	  --results $(COV_DIR)/logs --known tests/known_failures.txt \
-	  --line-min $(COV_LINE_MIN) --branch-min $(COV_BRANCH_MIN) --runs "$(COV_RUNS)"
+	  --line-min $(COV_LINE_MIN) --branch-min $(COV_BRANCH_MIN) --runs "$(COV_RUNS)" \
+	  --compiled "$(COV_RTL_COMPILED)"

@@ -1,7 +1,8 @@
 # make mutants: the one-line faults of tests/mutants/mutants.tsv, each applied to its own
 # copy of the repository under $(BUILD)/mutants/ and run against its named test run.
 MUTANT_JOBS ?= 4
-MUTANT_TIMEOUT ?= 900
+# Wall clock per build, run or eqy proof; the longest proof (C01) takes about 12 minutes.
+MUTANT_TIMEOUT ?= 1800
 MUTANTS ?=
 
 .PHONY: mutants mutants-print-deps

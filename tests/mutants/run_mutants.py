@@ -14,8 +14,8 @@ import time
 HERE = os.path.dirname(os.path.abspath(__file__))
 REPO = os.path.dirname(os.path.dirname(HERE))
 
-# The units of the draw and their kind; the top (wiring), the package and the
-# storage wrapper are not drawn from.
+# The units of the first draw (kudu_llrf) and their kind; the top (wiring), the
+# package and the storage wrapper are not drawn from.
 UNIT_KIND = {
     "kudu_sequencer.sv": "control", "kudu_desc_fetch.sv": "control",
     "kudu_prefetch.sv": "control", "kudu_capture.sv": "control",
@@ -26,8 +26,32 @@ UNIT_KIND = {
     "kudu_iq_detector.sv": "datapath", "kudu_emulator.sv": "datapath",
     "kudu_detuning.sv": "datapath",
 }
+# The units of the companion draw and their kind, by what the unit does: sequencing,
+# bank or set selection and trip decisions are control; arithmetic is datapath. The
+# packages, the one-port RAM wrapper and the macro stub are not drawn from; a top
+# that only wires its units gives no candidate lines.
+COMPANION_KIND = {
+    "kudu_vsum.sv": "datapath", "kudu_vsum_ctrl.sv": "control",
+    "kudu_vsum_lane.sv": "datapath", "kudu_vsum_out.sv": "datapath",
+    "kudu_predistort.sv": "datapath", "kudu_predistort_bank.sv": "control",
+    "kudu_predistort_table.sv": "datapath", "kudu_predistort_interp.sv": "datapath",
+    "kudu_predistort_apply.sv": "datapath", "kudu_predistort_mag.sv": "datapath",
+    "kudu_interlock.sv": "control", "kudu_interlock_trip.sv": "control",
+    "kudu_interlock_ratio.sv": "datapath", "kudu_interlock_square.sv": "datapath",
+    "kudu_lsq.sv": "datapath", "kudu_lsq_ctrl.sv": "control",
+    "kudu_lsq_mac.sv": "datapath", "kudu_lsq_acc.sv": "datapath",
+    "kudu_detune_est.sv": "control", "kudu_detune_est_front.sv": "datapath",
+    "kudu_detune_est_cordic.sv": "datapath", "kudu_detune_est_sums.sv": "datapath",
+    "kudu_detune_est_acc.sv": "datapath", "kudu_detune_est_solve.sv": "datapath",
+    "kudu_detune_est_div.sv": "datapath",
+}
+# Each section of mutants.tsv: its id prefix, its units and its draw's size and mix.
+SECTIONS = {
+    "M": ("kudu_llrf", UNIT_KIND, {"control": 15, "datapath": 15}),
+    "C": ("companion", COMPANION_KIND, {"control": 5, "datapath": 5}),
+}
 DECL = re.compile(r"^(logic|wire|reg|int|localparam|parameter|typedef|genvar|input|output|"
-                  r"inout|function|endfunction|(kudu_pkg::)?\w+_[et]\s+\w)\b")
+                  r"inout|function|endfunction|(\w+_pkg::)?\w+_[et]\s+\w)\b")
 EXPR = re.compile(r"(<=|[^=!<>]=[^=]|\bif \(|\bcase \(|\breturn\b|\?)")
 
 # A kill needs evidence of a test verdict in the run's output.
@@ -35,13 +59,16 @@ KILL_EVIDENCE = re.compile(r"^RESULT .*FAIL|Assertion failed|watchdog",
                            re.IGNORECASE | re.MULTILINE)
 
 
-def candidates():
+def candidates(units, blocks):
     """Lines a fault may be planted on: statements with an expression, outside
     the module header (parameter and port lists), outside `ifndef SYNTHESIS
     assertion blocks, not comments, not declarations, not instance connections,
-    not elaboration-time parameter checks, and unique within their file."""
+    not elaboration-time parameter checks, and unique within their file.
+    blocks, if given, keeps only the files whose name starts with one of them."""
     rows = []
-    for name in sorted(UNIT_KIND):
+    for name in sorted(units):
+        if blocks and not any(name.startswith(block) for block in blocks):
+            continue
         path = os.path.join(REPO, "rtl", name)
         text = open(path).read()
         in_header = in_assert = False
@@ -63,19 +90,18 @@ def candidates():
                 continue
             if not EXPR.search(code) or text.count(line.strip()) != 1:
                 continue
-            rows.append(f"rtl/{name}\t{UNIT_KIND[name]}\t{number}\t{line.strip()}")
+            rows.append(f"rtl/{name}\t{units[name]}\t{number}\t{line.strip()}")
     print("\n".join(rows))
 
 
 COLUMNS = ["id", "file", "old", "new", "kind", "run", "equivalent", "waiver"]
-MAX_WAIVED = 2  # the requirement's limit on survivors resolved by a written reason alone
-DRAW_SIZE = {"control": 15, "datapath": 15}
+MAX_WAIVED = 2  # the requirement's limit on survivors resolved by a written reason alone, per draw
 
 
 def read_table(path):
-    """Rows of mutants.tsv with the table's own consistency checks: the draw's
-    size and mix, one resolution at most per row, a named proof file that exists,
-    and no more waivers than the requirement allows."""
+    """Rows of mutants.tsv with the table's own consistency checks: each section's
+    size and mix, rows on their section's units, one resolution at most per row, a
+    named proof file that exists, and no more waivers than the requirement allows."""
     rows, problems = [], []
     for line in open(path):
         if line.startswith("#") or not line.strip():
@@ -88,20 +114,32 @@ def read_table(path):
         if len(fields) < 6 or len(fields) > len(COLUMNS):
             sys.exit(f"mutants.tsv: bad row: {line!r}")
         row = dict(zip(COLUMNS, fields + [""] * (len(COLUMNS) - len(fields))))
-        if row["kind"] not in DRAW_SIZE:
+        section = row["id"][:1]
+        if section not in SECTIONS:
+            problems.append(f"{row['id']}: id names no section ({', '.join(SECTIONS)})")
+            continue
+        row["section"] = section
+        _title, units, size = SECTIONS[section]
+        if row["kind"] not in size:
             problems.append(f"{row['id']}: kind {row['kind']!r}")
+        if os.path.basename(row["file"]) not in units:
+            problems.append(f"{row['id']}: {row['file']} is not a unit of its section")
         if row["equivalent"] and row["waiver"]:
             problems.append(f"{row['id']}: both an equivalence proof and a waiver")
         if row["equivalent"] and not os.path.isfile(os.path.join(HERE, row["equivalent"])):
             problems.append(f"{row['id']}: proof file {row['equivalent']} missing")
         rows.append(row)
-    for kind, size in DRAW_SIZE.items():
-        drawn = sum(r["kind"] == kind for r in rows)
-        if drawn != size:
-            problems.append(f"{drawn} {kind} rows, the draw has {size}")
-    waivers = sum(bool(r["waiver"]) for r in rows)
-    if waivers > MAX_WAIVED:
-        problems.append(f"{waivers} waivers, at most {MAX_WAIVED} allowed")
+    ids = [r["id"] for r in rows]
+    for dup in sorted(set(i for i in ids if ids.count(i) > 1)):
+        problems.append(f"{dup}: id used twice")
+    for section, (title, _units, size) in SECTIONS.items():
+        for kind, count in size.items():
+            drawn = sum(r["section"] == section and r["kind"] == kind for r in rows)
+            if drawn != count:
+                problems.append(f"{title}: {drawn} {kind} rows, the draw has {count}")
+        waivers = sum(r["section"] == section and bool(r["waiver"]) for r in rows)
+        if waivers > MAX_WAIVED:
+            problems.append(f"{title}: {waivers} waivers, at most {MAX_WAIVED} allowed")
     return rows, problems
 
 
@@ -215,18 +253,24 @@ def mutant(root, gold, row, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("mode", choices=["candidates", "run"])
+    parser.add_argument("--section", choices=["kudu_llrf", "companion"], default="kudu_llrf",
+                        help="candidates: which draw's units")
+    parser.add_argument("--blocks", default="",
+                        help="candidates: comma-separated file-name prefixes to keep (companion blocks)")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--timeout", type=int, default=900, help="wall clock per build or run")
+    parser.add_argument("--timeout", type=int, default=900, help="wall clock per build, run or proof")
     parser.add_argument("--only", default="", help="comma-separated mutant ids")
     args = parser.parse_args()
     if args.mode == "candidates":
-        candidates()
+        units = UNIT_KIND if args.section == "kudu_llrf" else COMPANION_KIND
+        candidates(units, [b for b in args.blocks.split(",") if b])
         return 0
 
-    rows, problems = read_table(os.path.join(HERE, "mutants.tsv"))
+    all_rows, problems = read_table(os.path.join(HERE, "mutants.tsv"))
     for problem in problems:
         print(f"ERROR mutants.tsv: {problem}", flush=True)
+    rows = all_rows
     if args.only:
         wanted = args.only.split(",")
         unknown = sorted(set(wanted) - {r["id"] for r in rows})
@@ -251,26 +295,41 @@ def main():
                 good_runs.add(run)
             else:
                 print(f"  ERROR baseline does not pass: {detail}", flush=True)
-    count = {"killed": 0, "equivalent": 0, "waived": 0, "survived": 0, "error": 0}
+    statuses = ("killed", "equivalent", "waived", "survived", "error")
+    count = {s: {section: 0 for section in SECTIONS} for s in statuses}
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         todo = [r for r in rows if r["run"] in good_runs]
         for row in rows:
             if row["run"] not in good_runs:
-                count["error"] += 1
+                count["error"][row["section"]] += 1
                 print(f"{row['id']:5s} ERROR: baseline of {row['run']} does not pass", flush=True)
-        for row, status, detail, secs in pool.map(lambda r: mutant(root, gold, r, args.timeout), todo):
-            count[status] += 1
+        # Rows with a proof take longest: they start first, results print in table order.
+        futures = {r["id"]: pool.submit(mutant, root, gold, r, args.timeout)
+                   for r in sorted(todo, key=lambda r: not r["equivalent"])}
+        for row in todo:
+            row, status, detail, secs = futures[row["id"]].result()
+            count[status][row["section"]] += 1
             print(f"{row['id']:5s} {row['kind']:8s} {row['run']:24s} {status:10s} {secs:4.0f}s  {detail}",
                   flush=True)
-    errors += count["error"]
+    ok = errors == 0
+    for section, (title, _units, _size) in SECTIONS.items():
+        total = sum(r["section"] == section for r in rows)
+        if not total:
+            continue
+        got = {s: count[s][section] for s in statuses}
+        resolved = got["killed"] + got["equivalent"] + got["waived"]
+        ok = ok and got["error"] == 0 and got["survived"] == 0 and resolved == total \
+            and got["waived"] <= MAX_WAIVED
+        print(f"MEASURED mutants_{title}_killed={got['killed']}/{total} equivalent={got['equivalent']} "
+              f"waived={got['waived']} survivors={got['survived']} errors={got['error']}")
     total = len(rows)
-    print(f"MEASURED mutants_killed={count['killed']}/{total} equivalent={count['equivalent']} "
-          f"waived={count['waived']} survivors={count['survived']}")
-    resolved = count["killed"] + count["equivalent"] + count["waived"]
-    ok = errors == 0 and count["survived"] == 0 and resolved == total and count["waived"] <= MAX_WAIVED
-    print(f"RESULT {'PASS' if ok else 'FAIL'} mutants: {count['killed']} killed, "
-          f"{count['equivalent']} proved equivalent, {count['waived']} waived (at most {MAX_WAIVED}), "
-          f"{count['survived']} unresolved survivors, {errors} errors")
+    got = {s: sum(count[s].values()) for s in statuses}
+    errors += got["error"]
+    print(f"MEASURED mutants_killed={got['killed']}/{total} equivalent={got['equivalent']} "
+          f"waived={got['waived']} survivors={got['survived']}")
+    print(f"RESULT {'PASS' if ok else 'FAIL'} mutants: {got['killed']} killed, "
+          f"{got['equivalent']} proved equivalent, {got['waived']} waived (at most {MAX_WAIVED} per draw), "
+          f"{got['survived']} unresolved survivors, {errors} errors")
     return 0 if ok else 1
 
 
