@@ -394,4 +394,24 @@ class LlrfBench {
   int error_cap_;
 };
 
+// kudu_llrf's abort after kudu_interlock's trip output rises in cycle trip_cycle:
+// the trip shows on interlock_i in the next cycle, the sequencer sees it through
+// its synchronizer (specification 8.1) and the DAC is zero three cycles later.
+struct InterlockAbort {
+  uint64_t pin_cycle = 0;
+  uint64_t zero_cycle = 0;
+  int index = 0;
+};
+
+inline InterlockAbort predict_interlock_abort(uint64_t trip_cycle, uint64_t first_tick_cycle, int sample_div,
+                                              int adc_delay, int n_all) {
+  InterlockAbort abort;
+  abort.pin_cycle = trip_cycle + 1;
+  const int64_t seen = kudu::abort_seen_cycle(kudu::AbortCause::Interlock, static_cast<int64_t>(abort.pin_cycle));
+  abort.zero_cycle = static_cast<uint64_t>(seen) + 3;
+  abort.index =
+      kudu::abort_index_for_cycle(seen, static_cast<int64_t>(first_tick_cycle), sample_div, adc_delay, n_all);
+  return abort;
+}
+
 }  // namespace kudu_bench

@@ -302,19 +302,16 @@ class Bench : public kudu_bench::LlrfBench<Vkudu_tb_interlock_bench> {
     il_model.step(in);
     const kudu_il::Outputs after = il_model.outputs();
     if (after.trip && !prev_model_trip && model_pulse != nullptr) {
-      // The trip shows on interlock_i in the next cycle; kudu_llrf sees it two
-      // cycles later through its synchronizer and zeroes the DAC three after that.
       PulsePlan& plan = *model_pulse;
-      const uint64_t pin_cycle = cycle + 1;
-      const int64_t seen = kudu::abort_seen_cycle(kudu::AbortCause::Interlock, static_cast<int64_t>(pin_cycle));
       if (!plan.model_first_seen) {
         error(plan.name + ": the model tripped before the pulse's first sample");
       } else if (!plan.predicted_abort) {
+        const kudu_bench::InterlockAbort abort = kudu_bench::predict_interlock_abort(
+            cycle, plan.model_first_tick, div, kAdcDelay, static_cast<int>(plan.desc.n_all()));
         plan.predicted_abort = true;
-        plan.predicted_pin_cycle = pin_cycle;
-        plan.predicted_zero_cycle = static_cast<uint64_t>(seen) + 3;
-        plan.predicted_index = kudu::abort_index_for_cycle(seen, static_cast<int64_t>(plan.model_first_tick), div,
-                                                           kAdcDelay, static_cast<int>(plan.desc.n_all()));
+        plan.predicted_pin_cycle = abort.pin_cycle;
+        plan.predicted_zero_cycle = abort.zero_cycle;
+        plan.predicted_index = abort.index;
         plan.model_cause = after.cause;
         plan.model_trip_index = after.index;
         plan.model_offending_c0 = model_mon_cycle[after.index & 0xffff];
