@@ -1,4 +1,4 @@
-// Capture and status writer: the 16-entry capture FIFO of (u_k, v_k), INCR write
+// Capture and status writer: the 17-entry capture FIFO of (u_k, v_k), INCR write
 // bursts of u and then v for the same samples once all their data is held, and
 // the per-pulse status record written after every capture write is answered.
 module kudu_capture #(
@@ -47,8 +47,9 @@ module kudu_capture #(
     output logic                               idle_o
 );
 
-  localparam int unsigned Depth = kudu_pkg::FifoDepth;
+  localparam int unsigned Depth = kudu_pkg::CapDepth;
   localparam int unsigned PtrW = $clog2(Depth);
+  localparam logic [PtrW:0] DepthWide = (PtrW + 1)'(Depth);
   localparam int unsigned SlotW = $clog2(Depth + 1);
   localparam logic [SlotW-1:0] SlotsAll = SlotW'(Depth);
   // Capture bursts are capped at half the FIFO so the next burst's samples can
@@ -150,6 +151,15 @@ module kudu_capture #(
     return kudu_pkg::page_beats_left(addr_word);
   endfunction
 
+  // The depth is not a power of two, so the pointers wrap by hand. Every
+  // step is below the depth, so one subtraction brings the sum back into range.
+  function automatic logic [PtrW-1:0] ptr_add(input logic [PtrW-1:0] ptr,
+                                              input logic [SlotW-1:0] step);
+    logic [PtrW:0] sum;
+    sum = {1'b0, ptr} + (PtrW + 1)'(step);
+    return (sum >= DepthWide) ? PtrW'(sum - DepthWide) : sum[PtrW-1:0];
+  endfunction
+
   assign blocked = abort_i || aborted_q;
 
   // ---------------------------------------------------------------------------
@@ -219,7 +229,7 @@ module kudu_capture #(
   // ---------------------------------------------------------------------------
   // Write data: the beat at head + beats_loaded, u or v lanes sign-extended
   // ---------------------------------------------------------------------------
-  assign beat_ptr = head_ptr_q + PtrW'(beats_loaded_q);
+  assign beat_ptr = ptr_add(head_ptr_q, beats_loaded_q);
 
   always_comb begin
     case (state_q)
@@ -373,7 +383,7 @@ module kudu_capture #(
           pushed_q <= pushed_q + CountW'(1);
         end
         if (push_store) begin
-          wr_ptr_q <= wr_ptr_q + PtrW'(1);
+          wr_ptr_q <= ptr_add(wr_ptr_q, SlotW'(1));
         end
         // After an abort the samples not in a started burst are dropped.
         if (discard) begin
@@ -381,7 +391,7 @@ module kudu_capture #(
           count_q    <= '0;
         end else begin
           if (free_burst) begin
-            head_ptr_q <= head_ptr_q + PtrW'(burst_beats_q);
+            head_ptr_q <= ptr_add(head_ptr_q, burst_beats_q);
           end
           count_q <= count_q + (push_store ? SlotW'(1) : '0) - (free_burst ? burst_beats_q : '0);
         end
@@ -435,7 +445,7 @@ module kudu_capture #(
   // ---------------------------------------------------------------------------
   // Elaboration checks
   // ---------------------------------------------------------------------------
-  if (BURST_LEN < 2 || BURST_LEN > Depth) begin : g_bad_burst
+  if (BURST_LEN < 2 || BURST_LEN > kudu_pkg::FifoDepth) begin : g_bad_burst
     $fatal(1, "kudu_capture: BURST_LEN must be 2 to 16");
   end
   if (AXI_AW < 13 || AXI_AW > 32) begin : g_bad_aw
@@ -472,8 +482,12 @@ module kudu_capture #(
   a_count_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= SlotsAll);
   a_pointers_match_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ptr_add(
+      head_ptr_q, (count_q == SlotsAll) ? '0 : count_q
+  ) == wr_ptr_q);
+  a_pointers_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (wr_ptr_q - head_ptr_q) == PtrW'(count_q));
+    (32'(wr_ptr_q) < Depth) && (32'(head_ptr_q) < Depth));
   a_outstanding_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cap_outstanding_q <= OutW'(MaxOutstanding));
@@ -554,8 +568,12 @@ module kudu_capture #(
   f_count_max :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= SlotsAll);
   f_pointers_match_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ptr_add(
+      head_ptr_q, (count_q == SlotsAll) ? '0 : count_q
+  ) == wr_ptr_q);
+  f_pointers_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (wr_ptr_q - head_ptr_q) == PtrW'(count_q));
+    (32'(wr_ptr_q) < Depth) && (32'(head_ptr_q) < Depth));
   // No write burst is requested for data not in the FIFO, and none of its
   // beats reads past the samples held.
   f_aw_data_held :

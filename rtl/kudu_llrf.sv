@@ -89,9 +89,11 @@ module kudu_llrf
   logic trig_sync;
   logic interlock_sync;
 
+  // The trigger synchronizer resets high, as the sequencer's edge detector
+  // does: a trigger line already high at the reset release is no edge.
   kudu_sync #(
       .WIDTH      (1),
-      .RESET_VALUE(1'b0)
+      .RESET_VALUE(1'b1)
   ) u_trig_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),

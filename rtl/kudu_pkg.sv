@@ -157,7 +157,12 @@ package kudu_pkg;
   localparam int unsigned StatusWords = 4;
   localparam int unsigned StatusBytes = StatusWords * WordBytes;  // 32, also its alignment
   localparam int unsigned SampleIdxW = 16;
-  localparam int unsigned FifoDepth = 16;  // prefetch and capture FIFO entries
+  localparam int unsigned FifoDepth = 16;  // prefetch FIFO entries
+  // Capture store: one entry more than the prefetch FIFO. A write stall that
+  // starts just after a push holds that sample before its AW can go out, so the
+  // 16 pushes of a 16 us stall need room for 17 (the read side's 17th place is
+  // its staging register).
+  localparam int unsigned CapDepth = FifoDepth + 1;
   localparam int unsigned MaxOutstanding = 4;  // AXI bursts in flight per direction
   localparam int unsigned PageBytes = 4096;  // no burst crosses this boundary
   localparam int unsigned LenW = 16;

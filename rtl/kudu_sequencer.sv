@@ -166,6 +166,7 @@ module kudu_sequencer #(
   logic                          late_start;
   logic                          sample_start;
   logic                          underrun;
+  logic                          post_end_overflow;
   logic                          abort_now;
   logic                          normal_end;
   logic                          accept_now;
@@ -214,8 +215,13 @@ module kudu_sequencer #(
   // An empty FIFO is not popped: that tick is the underrun and the pulse aborts.
   assign pop_o = tick_i && pop_arm_q && pf_entry_valid_i;
 
-  assign abort_now = run_phase &&
-      (interlock_i || rd_err_i || cap_wr_err_i || cap_overflow_i || underrun || late_start);
+  // After a normal end the drain still answers for the last sample: its
+  // capture push reports an overflow one cycle after the DAC update, in the
+  // drain, and that aborts the pulse like an overflow at any earlier push.
+  assign post_end_overflow = (phase_q == PhDrain) && flags_q[SfDone] && cap_overflow_i;
+  assign abort_now = (run_phase &&
+      (interlock_i || rd_err_i || cap_wr_err_i || cap_overflow_i || underrun || late_start)) ||
+      post_end_overflow;
   assign normal_end = sample_phase && !run_q && dac_update_i && !abort_now;
 
   assign accept_now = (phase_q == PhFetch) && fetch_done_i && !abort_now &&
@@ -230,6 +236,9 @@ module kudu_sequencer #(
       abort_idx_now = idx_next_q;
     end else if (sample_phase) begin
       abort_idx_now = (cur_loaded_q || upd_load_i) ? idx_next_q : role_q.index;
+    end else if (phase_q == PhDrain) begin
+      // Only the overflow after a normal end aborts here: n_all.
+      abort_idx_now = idx_next_q;
     end else begin
       abort_idx_now = '0;
     end
@@ -259,12 +268,15 @@ module kudu_sequencer #(
       if (sat_i) begin
         sat_count_d = sat_inc(sat_count_q);
       end
-      if (trig_edge) begin
-        ignored_d = sat_inc(ignored_q);
-        flags_d[SfTrigIgnored] = 1'b1;
-      end
+    end
+    // Every phase but idle belongs to a pulse: a trigger there is ignored and
+    // counted. Those after the record is frozen (status, done) reach status_o.
+    if (trig_edge && (phase_q != PhIdle)) begin
+      ignored_d = sat_inc(ignored_q);
+      flags_d[SfTrigIgnored] = 1'b1;
     end
     if (abort_now) begin
+      flags_d[SfDone]        = 1'b0;
       flags_d[SfAborted]     = 1'b1;
       flags_d[SfLateStart]   = flags_q[SfLateStart] || late_start;
       flags_d[SfUnderrun]    = flags_q[SfUnderrun] || underrun;
@@ -314,7 +326,8 @@ module kudu_sequencer #(
     if (!rst_ni) begin
       phase_q         <= PhIdle;
       busy_q          <= 1'b0;
-      trig_prev_q     <= 1'b0;
+      // A trigger line already high at the reset release is no edge.
+      trig_prev_q     <= 1'b1;
       cfg_q           <= '0;
       pulse_count_q   <= '0;
       delay_left_q    <= '0;
@@ -432,7 +445,12 @@ module kudu_sequencer #(
           end
         end
         PhDrain: begin
-          if (drain_exit) begin
+          if (abort_now) begin
+            settle_q      <= SettleW'(DrainSettle);
+            fetch_abort_q <= 1'b1;
+            pf_abort_q    <= 1'b1;
+            cap_abort_q   <= 1'b1;
+          end else if (drain_exit) begin
             phase_q        <= PhStatus;
             cap_abort_q    <= 1'b0;
             rec_q          <= rec_d;
@@ -442,17 +460,21 @@ module kudu_sequencer #(
         end
         PhStatus: begin
           if (status_exit) begin
-            phase_q          <= PhDone;
-            stat_pending_q   <= 1'b0;
-            status_q.rec     <= rec_q;
-            status_q.written <= stat_pending_q && !stat_err_i;
-            status_q.wr_err  <= stat_pending_q && stat_err_i;
+            phase_q                           <= PhDone;
+            stat_pending_q                    <= 1'b0;
+            status_q.rec                      <= rec_q;
+            status_q.written                  <= stat_pending_q && !stat_err_i;
+            status_q.wr_err                   <= stat_pending_q && stat_err_i;
+            status_q.rec.ignored_trigs        <= ignored_d;
+            status_q.rec.flags[SfTrigIgnored] <= flags_d[SfTrigIgnored];
           end
         end
         PhDone: begin
-          phase_q       <= PhIdle;
-          fetch_abort_q <= 1'b0;
-          pf_abort_q    <= 1'b0;
+          status_q.rec.ignored_trigs        <= ignored_d;
+          status_q.rec.flags[SfTrigIgnored] <= flags_d[SfTrigIgnored];
+          phase_q                           <= PhIdle;
+          fetch_abort_q                     <= 1'b0;
+          pf_abort_q                        <= 1'b0;
         end
         default: begin
           phase_q <= PhIdle;
@@ -497,8 +519,10 @@ module kudu_sequencer #(
       force_zero_q <= 1'b1;  // drive held off until the first pulse starts
       adc_delay_q  <= '0;
     end else begin
-      abort_d1_q <= abort_now || (pulse_trigger && !desc_addr_bad && pre_tick_i &&
-                                  delay_eff == 16'd1);
+      // The interlock forces the drive off in every phase, also after a normal
+      // end, while the last fill or flattop value would still hold on the DAC.
+      abort_d1_q <= abort_now || interlock_i || (pulse_trigger && !desc_addr_bad && pre_tick_i &&
+                                                 delay_eff == 16'd1);
       if (accept_now) begin
         rem_fill_q <= shadow_i.fill_len;
         rem_flat_q <= shadow_i.flat_len;
@@ -694,6 +718,10 @@ module kudu_sequencer #(
   // Trigger ignored, saturation counted, status write error, interrupt acknowledge.
   c_trigger_ignored :
   cover property (@(posedge clk_i) disable iff (!rst_ni) trig_edge && (run_phase || phase_q == PhDrain));
+  c_trigger_ignored_after_freeze :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) trig_edge && (phase_q == PhStatus || phase_q == PhDone));
+  c_overflow_after_end :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) post_end_overflow);
   c_sat_counted :
   cover property (@(posedge clk_i) disable iff (!rst_ni) sat_i && (run_phase || phase_q == PhDrain));
   c_status_wr_err :

@@ -82,9 +82,9 @@ module kudu_formal_top_sva #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       past_valid_q  <= 1'b0;
-      trig_meta_q   <= 1'b0;
-      trig_sync_q   <= 1'b0;
-      trig_prev_q   <= 1'b0;
+      trig_meta_q   <= 1'b1;
+      trig_sync_q   <= 1'b1;
+      trig_prev_q   <= 1'b1;
       open_q        <= '0;
       irq_en_q      <= 1'b0;
       irq_past_q    <= 1'b0;
