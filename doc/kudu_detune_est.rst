@@ -85,7 +85,8 @@ widths ``SumJW`` … ``SumJDW`` of section 5, the monitor codes ``MonNone`` and
 port                dir  width           meaning
 ==================  ===  ==============  ==========================================================
 ``clk_i``           in   1               clock, 500 MHz
-``rst_ni``          in   1               asynchronous reset, active low
+``rst_ni``          in   1               reset, active low: asserted asynchronously, released
+                                         synchronously to ``clk_i``
 ``cfg_i``           in   ``cfg_t``       shadow configuration (section 4), taken at a swap
 ``boundary_i``      in   1               pulse-boundary strobe (one cycle): swap the active set;
                                          the next accepted sample starts a pulse

@@ -83,7 +83,8 @@ constant          value  meaning
 port                 dir  width               meaning
 ===================  ===  ==================  ===========================================================
 ``clk_i``            in   1                   clock, 500 MHz
-``rst_ni``           in   1                   asynchronous reset, active low
+``rst_ni``           in   1                   reset, active low: asserted asynchronously, released
+                                              synchronously to ``clk_i``
 ``cfg_i``            in   ``lsq_cfg_t``       shadow set, copied to the active set at ``boundary_i``
 ``boundary_i``       in   1                   swap strobe: rising edge of ``kudu_llrf``'s ``busy_o``
 ``busy_i``           in   1                   ``kudu_llrf``'s ``busy_o`` (its fall ends an aborted pulse);

@@ -75,7 +75,8 @@ constant          value  meaning
 port                    dir  width            meaning
 ======================  ===  ===============  ==============================================================
 ``clk_i``               in   1                clock, 500 MHz
-``rst_ni``              in   1                asynchronous reset, active low
+``rst_ni``              in   1                reset, active low: asserted asynchronously, released
+                                              synchronously to ``clk_i``
 ``cfg_i``               in   ``cfg_t``        shadow configuration, taken at ``boundary_i``
 ``boundary_i``          in   1                strobe: pulse boundary (kudu_llrf ``busy_o`` rising edge)
 ``tab_wr_valid_i``      in   1                table write: one entry into the shadow bank

@@ -86,7 +86,8 @@ number.
 port                dir  width            meaning
 ==================  ===  ===============  ==============================================================
 ``clk_i``           in   1                clock, 500 MHz
-``rst_ni``          in   1                asynchronous reset, active low (the same as ``kudu_llrf``'s)
+``rst_ni``          in   1                reset, active low, the same as ``kudu_llrf``'s: asserted
+                                          asynchronously, released synchronously to ``clk_i``
 ``cfg_i``           in   ``vsum_cfg_t``   shadow set, copied to the active set at ``boundary_i``
 ``boundary_i``      in   1                swap strobe: pulse start (rising edge of ``kudu_llrf`` busy)
 ``strobe_i``        in   1                sample strobe (``kudu_llrf`` ``adc_strobe_o``)
@@ -291,7 +292,10 @@ the 18-bit data) or one add followed by a select.
 
 Strobes must be at least ``MinStrobeGap`` = 16 cycles apart (``kudu_llrf``
 gives at least 128); a closer strobe is an input error, flagged by an
-assertion, with outputs undefined until two clean strobes have passed.
+assertion, with outputs undefined until two clean strobes have passed. A reset
+restarts the rule: it drops the samples in flight (section 8), so the first
+strobe after the release may follow the last one before the reset by any
+number of cycles.
 
 Resource choice: the strobe comes at most every 128 cycles, but the latency
 limit is 14. Sharing the complex multipliers trades multipliers for cycles:

@@ -59,13 +59,16 @@ four samples per period of the 250 kHz IF.
 parameter               default   legal range                    notes
 ======================  ========  =============================  ======================================
 ``DATA_W``              18        18                             ADC, DAC, tables (units: 16 to 18)
-``STATE_W``             32        ``DATA_W`` + 2 to 32           emulator state; tested at 32 and 24
+``STATE_W``             32        ``DATA_W`` + 2 to 32           emulator state; tested at 32 and 24;
+                                                                 the accuracy of 6.4 and 6.7 holds at
+                                                                 32 only; narrower states stall in
+                                                                 decay at 0.5/ω½T state LSB
 ``AXI_DW``              64        64                             the memory layouts are 64-bit words
 ``MAX_SAMPLES``         4096      16 to 65535                    fill + flattop + decay
 ``SAMPLE_DIV``          500       128 to 65535                   clock cycles per sample
 ``AXI_AW``              32        13 to 32                       descriptor addresses are 32-bit
 ``AXI_IW``              4         1 to 8                         one ID per direction (ID 0)
-``BURST_LEN``           8         2 to 16                        beats per burst at most
+``BURST_LEN``           8         2 to 16                        beats per burst at most (capture: 8)
 ``axi_req_t``           kudu_pkg  type                           checked against the widths
 ``axi_rsp_t``           kudu_pkg  type                           checked against the widths
 ======================  ========  =============================  ======================================
@@ -84,7 +87,8 @@ requirements at ``DATA_W`` = 18 only (at 16, GAIN's resolution would be
 port                 dir  width          meaning
 ===================  ===  =============  ===============================================================
 ``clk_i``            in   1              clock, 500 MHz
-``rst_ni``           in   1              asynchronous reset, active low
+``rst_ni``           in   1              reset, active low: asserted asynchronously, released
+                                            synchronously to ``clk_i``
 ``cfg_i``            in   ``cfg_t``      configuration, sampled at each accepted trigger
 ``trig_i``           in   1              pulse trigger, asynchronous, rising edge
 ``interlock_i``      in   1              interlock, asynchronous, level (high = trip)
@@ -102,10 +106,11 @@ port                 dir  width          meaning
 ``axi_req_o``        out  ``axi_req_t``  AXI4 master request channels
 ``axi_rsp_i``        in   ``axi_rsp_t``  AXI4 master response channels
 ``irq_o``            out  1              end-of-pulse interrupt, level
-``irq_ack_i``        in   1              clears ``irq_o`` (synchronous)
+``irq_ack_i``        in   1              sampled high at a clock edge, clears ``irq_o`` at that edge;
+                                            loses to a completion at the same edge (8.1)
 ``busy_o``           out  1              sequencer not idle
 ``phase_o``          out  ``phase_e``    sequencer phase
-``status_o``         out  ``status_t``   last pulse's status record and status-write outcome
+``status_o``         out  ``status_t``   last pulse's status record and status-write outcome (5.4)
 ``mon_valid_o``      out  1              monitor sample valid (one cycle, section 6.9)
 ``mon_u_i_o``        out  ``DATA_W``     monitor: u_k, the DAC value of the update, I
 ``mon_u_q_o``        out  ``DATA_W``     monitor: u_k, Q
@@ -117,10 +122,12 @@ port                 dir  width          meaning
 ``mon_last_o``       out  1              monitor: k = n_all − 1
 ===================  ===  =============  ===============================================================
 
-``trig_i`` and ``interlock_i`` are the only asynchronous inputs; each passes a
-two-flop synchronizer. ``adc_data_i``, ``ext_drive_*_i`` and ``irq_ack_i`` are
-synchronous to ``clk_i``: the converter interface retimes them outside the
-block. All outputs come from flops.
+``trig_i`` and ``interlock_i`` are the only asynchronous data inputs; each
+passes a two-flop synchronizer. No unit synchronizes the release of
+``rst_ni``: the constraints time it as a data input. ``adc_data_i``,
+``ext_drive_*_i`` and ``irq_ack_i`` are synchronous to ``clk_i``: the
+converter interface retimes them outside the block. All outputs come from
+flops.
 
 4. Configuration struct ``cfg_t``
 =================================
@@ -190,7 +197,9 @@ word   bits       field         format
 7      complex    u0            Q1.(DATA_W-1) per component
 8      [31:0]     F re          E format (32-bit, LSB 2^-34)
 8      [63:32]    F im          E format
-9      [31:0]     w_half_t      ω½T, E format, meant to be >= 0
+9      [31:0]     w_half_t      ω½T, E format, ≥ 0; a negative value runs through
+                                the same arithmetic (6.4, 6.7), outside 6.7's
+                                accuracy claim
 9      [63:32]    detune_start  Δω_0·T, E format
 10     [31:0]     fill_slope    per-sample detuning step in fill, LSB 2^-46
 10     [63:32]    flat_slope    per-sample detuning step in flattop, LSB 2^-46
@@ -259,7 +268,8 @@ word  bits      field             meaning
 1     [31:0]    flags             bits below
 1     [47:32]   abort_index       first sample index suppressed by the abort
 1     [63:48]   sat_count         fill/flattop samples with any drive saturation
-2     [15:0]    ignored_trigs     triggers during this pulse, saturating
+2     [15:0]    ignored_trigs     triggers during this pulse, saturating;
+                                  ``status_o``'s count may exceed the record's (8.1)
 2     [31:16]   emu_sat_count     pulse samples whose emulator update clipped
 2     [63:32]   reserved          written as zero
 3     [31:0]    peak_drive_sq     peak of \|u_k\|², unsigned, LSB 2^-31 (6.8)
@@ -282,7 +292,7 @@ bit    flag             set when
 10     rd_err           RRESP error on a table read
 11     wr_err           BRESP error on a capture write
 12     cap_overflow     capture FIFO full at a capture push
-13     interlock        interlock asserted in a run phase
+13     interlock        interlock seen in fetch … decay
 14     trig_ignored     at least one trigger was ignored
 15     saturated        ``sat_count`` is not zero
 16     emu_state_sat    the emulator state clipped in a pulse sample's update
@@ -300,7 +310,8 @@ aborted is set. The statistics of 6.8 (emu_sat_count, both emulator flags and
 both peaks) are zero for a pulse that never ran a sample. ``status_o`` holds
 the record of the last pulse together with ``written`` (the record was written
 and answered OKAY) and ``wr_err`` (the status write was answered with an
-error).
+error); it is zero after reset. Its ignored_trigs and trig_ignored also count
+the triggers of the status and done phases (8.1).
 
 6. Number formats and arithmetic
 ================================
@@ -347,9 +358,10 @@ the largest slope is 4,857 Hz/ms.
 6.1 Sample timer and IF phase
 -----------------------------
 
-A tick starts each sample. The first tick after reset has IF phase 0; each
-following tick advances the phase by one, modulo 4. The phase counter is free
-running and is never reset by a pulse. ``adc_strobe_o`` is the tick.
+A tick starts each sample. The first tick comes at the SAMPLE_DIV-th clock
+edge after the reset release and has IF phase 0; each following tick advances
+the phase by one, modulo 4. The phase counter is free running and is never
+reset by a pulse. ``adc_strobe_o`` is the tick.
 ``pre_tick`` is the cycle before each tick.
 
 6.2 IF mux and I/Q detector
@@ -438,8 +450,9 @@ Each use of the multiplier has its own operand register, so no operand select
 sits in front of a partial product.
 
 ``drive_en`` is the sample role of 8.3, taken in the DAC-load cycle. When the
-sequencer forces drive off (abort), the DAC outputs go to zero at once, not at
-the next update, and stay zero until the next pulse starts.
+sequencer forces drive off (an abort, or ``interlock_i`` in any phase, 8.1),
+the DAC outputs go to zero at once, not at the next update, and stay zero until
+the next pulse's active-set load.
 
 6.4 Emulator: Eq. (3) in the delta form
 ---------------------------------------
@@ -804,9 +817,11 @@ Cycle 0 is the tick of sample k; D = ``adc_delay``; L = L_CTRL = 18 + D.
      │                                                                                      ▼
      └──────────────────────────────── done (irq) ◄──────────────── status ◄───────────────┘
 
-- A trigger is a synchronized rising edge of ``trig_i``. In idle with
-  ``cfg_i.enable`` set it samples ``cfg_i``, counts the pulse and starts it;
-  in any other phase it is ignored and counted in this pulse's
+- A trigger is a synchronized rising edge of ``trig_i``. The edge detector
+  resets high: a level that is high at the reset release is no edge, and a
+  pulse needs ``trig_i`` seen low and then high again. In idle with
+  ``cfg_i.enable`` set a trigger samples ``cfg_i``, counts the pulse and
+  starts it; in any other phase it is ignored and counted in this pulse's
   ``ignored_trigs``. Triggers in idle with enable clear are dropped.
 - At the trigger the descriptor address is checked (128-byte aligned, below
   2^AXI_AW); a bad one skips the pulse with addr_err.
@@ -828,13 +843,14 @@ Cycle 0 is the tick of sample k; D = ``adc_delay``; L = L_CTRL = 18 + D.
   already started, discarding capture data not yet in a burst.
 - Status: the status record is written when its address is valid (not for
   addr_err, desc_bus_err, torn, nor when align_err came from the status
-  address itself, nor for a late start before acceptance). ``status_o`` is
+  address itself, nor for a pulse cut before acceptance). ``status_o`` is
   updated in every case.
 - Done: ``irq_o`` rises (if ``irq_en`` was set at the trigger) after the status
   write's response, or at once when no status write was made. It stays high
-  until ``irq_ack_i``; a new completion in the same cycle as the ack wins. The
-  sequencer returns to idle in the next cycle and can take a new trigger while
-  ``irq_o`` is still high.
+  until ``irq_ack_i``: an ack sampled high at a clock edge clears ``irq_o`` at
+  that edge; an ack sampled at the edge that enters done loses to that
+  completion, and a later one clears it. The sequencer returns to idle in the
+  next cycle and can take a new trigger while ``irq_o`` is still high.
 
 Sequencer timing (E is the cycle the synchronized trigger edge is seen):
 
@@ -842,7 +858,10 @@ Sequencer timing (E is the cycle the synchronized trigger edge is seen):
 phase           entry                            exit
 ==============  ===============================  ===============================================
 idle            reset; one cycle after done      trigger with enable: fetch (fetch start at E+1,
-                                                 read request at E+2); bad address: drain (skip)
+                                                 ARVALID at E+3); bad address: drain (skip);
+                                                 the first sample's pre-tick is E itself
+                                                 (start_delay ≤ 1, edge just before a tick):
+                                                 drain (aborted, late_start, no read)
 fetch           from idle                        accepted: wait-start (prefetch and capture
                                                  start next cycle); rejected: drain (skip);
                                                  interlock or late start: drain (abort)
@@ -852,8 +871,10 @@ fill, flattop,  at the tick of the kind's first  the last sample's DAC update: d
 decay           sample                           abort cause: drain
 drain           as above                         read side, write side, capture and
                                                  ``kudu_monitor`` idle, and no fetch pending,
-                                                 two cycles in a row: status
-status          from drain                       no write: next cycle; else the write's response
+                                                 two cycles in a row: status; an overflow of
+                                                 the last sample's push aborts here
+status          from drain                       no write: next cycle; else in cycle h + 3, h
+                                                 the cycle of the status write's B handshake
 done            irq set on entry; status_o       next cycle: idle
                 updated
 ==============  ===============================  ===============================================
@@ -869,7 +890,9 @@ done            irq set on entry; status_o       next cycle: idle
   BRESP error on a capture     h + 2, h the cycle of the B handshake
   burst
   capture overflow             u + 1, u the ``dac_update_o`` cycle whose push
-                               found the capture FIFO full
+                               found the capture FIFO full; for the last
+                               sample's push that is in the drain after the
+                               normal end (abort_index n_all)
   underrun                     the tick of the fill or flattop sample whose
                                staging register is empty
   interlock                    p + 2, p the first cycle ``interlock_i`` is high
@@ -886,28 +909,52 @@ done            irq set on entry; status_o       next cycle: idle
   done once with an empty result, and the drain waits for that strobe. Beats
   after the abort are not written, so the shadow (the decode of the beat
   buffer) does not move after the abort: it holds the words that landed
-  before it.
+  before it. A cause seen after the descriptor's last beat and before its
+  acceptance wins: the pulse aborts, the fetch result (a rejection too) is
+  discarded, and no record is written.
 - A cause seen in the load cycle itself (the pre-tick before sample 0)
   cancels the load: the old active set stays, as for any abort before it.
 - The shadow is loaded at every completed fetch, rejected ones included, so a
-  status record carries the tag actually read (0 for addr_err, and for a late
-  start before any fetch completed).
+  status record carries the tag actually read (0 for addr_err and for a late
+  start at the trigger, which reads nothing). The tag of a pulse cut before
+  acceptance (interlock or late start during the fetch) is free; such a pulse
+  updates ``status_o`` only.
 - The pre-tick check needs acceptance at least two cycles before the pre-tick;
   later is a late start.
 - The record is written only when the fetch ended with equal tags, no bus error
   and ``status_ok``.
-- The record is frozen when the drain ends; triggers in status and done are
-  ignored and not counted.
+- The record is frozen when the drain ends. Triggers in status and done are
+  ignored and counted into ``status_o``, not into the frozen record:
+  ``status_o`` is loaded at the status exit with the count including the
+  status-phase triggers, and updated again in the done cycle (a trigger edge
+  seen in the done cycle shows in ``status_o`` one cycle after done, in idle).
+  So ``status_o`` may show more ignored triggers than the record in memory,
+  with trig_ignored set where the record has it clear. The next pulse's count
+  starts from zero.
 - ``force_zero`` is high from reset until the first active-set load.
+- ``interlock_i`` forces the drive to zero in every phase: the synchronized
+  level seen in cycle c (p + 2 above) raises ``force_zero`` at c + 2, and the
+  DAC is zero at c + 3, as in fetch … decay. Outside fetch … decay it sets no
+  flag and does not change the record; ``force_zero`` then holds until the
+  next pulse's active-set load. So the last drive of a pulse that ended on a
+  fill or flattop sample does not hold through a trip.
 - Each DAC value holds for its sample period, as a sample-and-hold does. A
   pulse that ends on a fill or flattop sample (decay_len = 0) keeps that
   sample's drive on the DAC pins until the next sample's DAC update, which
-  zeroes it; ``busy_o`` may already be low by then. ``top.sby``'s drive
-  property is stated per sample for this reason: a DAC value is non-zero only
-  if its DAC-load cycle fell in fill or flattop of a loaded, unaborted pulse.
+  zeroes it, or until ``interlock_i`` forces it off; ``busy_o`` may already be
+  low by then. ``top.sby``'s drive property is stated per sample for this
+  reason: a DAC value is non-zero only if its DAC-load cycle fell in fill or
+  flattop of a loaded, unaborted pulse.
 - After a normal end the last sample's role holds until the next tick; nothing
   takes the role outside a DAC-load cycle.
-- A bus error that drains in after a normal end only adds its flag; done stays.
+- A BRESP error on a capture burst answered in the drain after a normal end
+  only adds wr_err; done stays. No table read is outstanding after the last
+  table sample, so no RRESP error comes then.
+- A capture overflow seen in that drain (the last sample's push, at u + 1)
+  aborts the pulse like any other cause: aborted and cap_overflow set, done
+  cleared, abort_index = n_all. The abort levels rise as for any abort (no new
+  requests, capture data not yet in a burst discarded), ``force_zero`` two
+  cycles after the cause is seen, the DAC zero in the cycle after.
 - An abort after the last sample's DAC-load cycle counts as aborted with
   abort_index = n_all.
 
@@ -928,14 +975,20 @@ RRESP error, table read         AXI master         0 at once                abor
 BRESP error, capture write      capture writer     0 at once                aborted       aborted, wr_err        yes
 capture FIFO full at push       capture writer     0 at once                aborted       aborted, cap_overflow  yes
 interlock_i asserted            sequencer          0 ≤ 4 cycles after sync  aborted       aborted, interlock     yes, if accepted
+                                                   in any phase
 trigger while not idle          sequencer          unchanged                unaffected    trig_ignored, count    yes
 drive beyond full scale         controller path    saturated                continues     saturated, count       yes
 BRESP error, status write       capture writer     0                        —             status_o.wr_err        —
 ==============================  =================  =======================  ============  =====================  ===================
 
-When both len_err and align_err hold, both flags are set. A pulse whose status
-record is not written still updates ``status_o`` and still raises the
-interrupt.
+When both len_err and align_err hold, both flags are set. Causes seen in the
+same cycle all set their flags. A pulse whose status record is not written
+still updates ``status_o`` and still raises the interrupt. The capture
+overflow row holds for the last sample's push too, seen in the drain after the
+normal end (abort_index n_all); a BRESP error on a capture write answered
+there only adds wr_err (8.1). The interlock aborts and flags a pulse only in
+fetch … decay; in the other phases it forces the drive to zero and nothing
+else.
 
 Abort index. The abort takes effect at once: every role bit but ``index``
 (``active``, ``first``, ``slope``, ``drive_en``, ``capture``, ``beam``) clears
@@ -950,7 +1003,8 @@ suppresses from k + 1, and sample k's DAC value shows for the update and is
 then forced to zero. An underrun at the tick of sample k gives k.
 
 Reset in the middle of a pulse returns every unit to idle with drive zero; the
-AXI memory side is reset with the block, as AXI requires.
+AXI memory side is reset with the block, as AXI requires. A ``trig_i`` level
+that is high at the release starts no pulse (8.1).
 
 8.3 Sample role
 ---------------
@@ -986,6 +1040,8 @@ With n_tab = fill_len + flat_len and n_all = n_tab + decay_len:
   above 2^AXI_AW: SP and GAIN (n_tab words) when fb_en, FF (n_tab words) when
   ff_en, u and v capture (n_all words) when cap_en; or the status base not
   32-byte aligned or its record beyond 2^AXI_AW (then status_ok is clear).
+  A used table with no entries (n_tab = 0) is checked for alignment and for
+  a base above 2^AXI_AW, which only AXI_AW < 32 allows.
 
 9. AXI4 subset and traffic
 ==========================
@@ -1003,7 +1059,8 @@ With n_tab = fill_len + flat_len and n_all = n_tab + decay_len:
   so no R beat ever waits.
 - A write burst's AW is issued only when all its data is in the capture FIFO;
   W beats follow without gaps in data availability. The master takes a burst's
-  W data only after its AW was accepted.
+  W data only after it has accepted the burst's AW request; on the bus WVALID
+  may rise with AWVALID, before the AW handshake, as AXI4 allows.
 - A client may withdraw a request the master has not yet accepted (the
   prefetch and capture do so on abort); the master latches only on acceptance.
 - At most 4 read bursts and 4 write bursts are outstanding.
@@ -1019,9 +1076,10 @@ With n_tab = fill_len + flat_len and n_all = n_tab + decay_len:
                 entries still to read, beats to the 4 KB page end); a slot is
                 reserved from issue until its entry is popped
   capture       as soon as one sample is waiting: length min(BURST_LEN,
-                samples waiting, beats to the 4 KB end of the u and of the v
-                buffer); the u burst, then the v burst of the same samples,
-                then those entries are freed
+                half the capture FIFO (8), samples waiting, beats to the 4 KB
+                end of the u and of the v buffer), so the next burst's samples
+                collect while one is written; the u burst, then the v burst of
+                the same samples, then those entries are freed
   ============  ==========================================================
 
   In steady state both run one-beat bursts; after a stall they catch up with
@@ -1037,9 +1095,14 @@ With n_tab = fill_len + flat_len and n_all = n_tab + decay_len:
   refill is asked for one sample earlier than without the register: a read
   stall that starts just after a tick, with that refill still in flight,
   still finds entries k+1 … k+16 landed, which covers 16 µs at SAMPLE_DIV =
-  500 whatever its phase (``unit_prefetch_stall16``, ``top_stall``). Capture
-  entries are freed when the v burst's last W beat is accepted. The status
-  write is honoured while ``abort`` is still high.
+  500 whatever its phase (``unit_prefetch_stall16``, ``top_stall``).
+- Capture FIFO. It holds 17 samples, each from its push until its v burst's
+  last W beat is accepted; a push that finds 17 held overflows. A write stall
+  that starts just after a push holds that sample before its AW can go out,
+  so the 16 pushes of a 16 µs stall need room for 17. A burst's length is
+  fixed when the writer starts it, right after the previous v burst; its AW
+  may then wait for the four-outstanding limit. The status write is honoured
+  while ``abort`` is still high.
 - The prefetch and capture take ``start`` only with nothing of the previous
   pulse in flight; the sequencer starts a pulse only from idle, after a drain.
 - ``stat_req`` is a one-cycle strobe; the capture unit writes the record only
