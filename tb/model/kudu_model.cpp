@@ -466,6 +466,10 @@ int64_t abort_seen_cycle(AbortCause cause, int64_t event_cycle) {
   throw std::invalid_argument("kudu model: unknown abort cause");
 }
 
+int64_t trigger_seen_cycle(int64_t first_high) { return first_high + 2; }
+
+int64_t drive_zero_cycle(int64_t seen_cycle) { return seen_cycle + 3; }
+
 int abort_index_for_cycle(int64_t seen_cycle, int64_t first_tick_cycle, int sample_div,
                           int adc_delay, int n_all) {
   if (sample_div <= 0) throw std::invalid_argument("kudu model: sample_div must be positive");

@@ -181,6 +181,14 @@ enum class AbortCause { RdErr, WrErr, CapOverflow, Interlock };
 // Cycle the sequencer sees the cause in: RRESP/BRESP handshake + 2, the
 // dac_update_o cycle of the overflowing push + 1, interlock_i first high + 2.
 int64_t abort_seen_cycle(AbortCause cause, int64_t event_cycle);
+// A trigger edge at the pin, trig_i first high at an edge in cycle p, is seen by the sequencer
+// in p + 2 (the two-flop synchronizer, as for interlock_i): the cycle E of 8.1.
+int64_t trigger_seen_cycle(int64_t first_high);
+// An abort cause, or the interlock in any phase, seen in cycle c: the role clears at c + 1,
+// force_zero rises at c + 2 and the DAC pins are zero from c + 3. After an interlock outside
+// fetch..decay (a pulse ended on a fill or flattop sample, whose drive still holds) the pins
+// stay zero until the next pulse's active-set load.
+int64_t drive_zero_cycle(int64_t seen_cycle);
 // Smallest k >= 0 with seen_cycle < first_tick_cycle + k*sample_div + ctrl_latency(adc_delay) - 1
 // (sample k's decision cycle), capped at n_all.
 int abort_index_for_cycle(int64_t seen_cycle, int64_t first_tick_cycle, int sample_div,

@@ -40,6 +40,7 @@ void AxiMem::clear_faults() {
   read_xor_.clear();
   r_stall_from_ = r_stall_to_ = 0;
   w_stall_from_ = w_stall_to_ = 0;
+  aw_stall_from_ = aw_stall_to_ = 0;
   b_stall_from_ = b_stall_to_ = 0;
   hold_addrs_.clear();
   hold_returned_ = 0;
@@ -103,8 +104,9 @@ bool AxiMem::inside_windows(uint64_t lo, uint64_t hi) const {
 
 const AxiSlaveOut& AxiMem::drive(uint64_t cycle) {
   const bool w_stalled = cycle >= w_stall_from_ && cycle < w_stall_to_;
+  const bool aw_stalled = w_stalled || (cycle >= aw_stall_from_ && cycle < aw_stall_to_);
   out_.ar_ready = chance(timing_.ar_ready_prob);
-  out_.aw_ready = !w_stalled && chance(timing_.aw_ready_prob);
+  out_.aw_ready = !aw_stalled && chance(timing_.aw_ready_prob);
   out_.w_ready = !w_stalled && chance(timing_.w_ready_prob);
 
   // A beat once shown stays, payload unchanged, until it is taken.

@@ -96,6 +96,11 @@ class AxiMem {
   void stall_r(uint64_t from, uint64_t cycles) { r_stall_from_ = from; r_stall_to_ = from + cycles; }
   // AW and W ready low in [from, from + cycles).
   void stall_w(uint64_t from, uint64_t cycles) { w_stall_from_ = from; w_stall_to_ = from + cycles; }
+  // AWREADY alone low in [from, from + cycles); W is ready as usual.
+  void stall_aw(uint64_t from, uint64_t cycles) {
+    aw_stall_from_ = from;
+    aw_stall_to_ = from + cycles;
+  }
   // No B response is shown in [from, from + cycles); AW and W still flow.
   void stall_b(uint64_t from, uint64_t cycles) { b_stall_from_ = from; b_stall_to_ = from + cycles; }
   // The beat of whichever of these addresses comes back last is held until
@@ -174,6 +179,7 @@ class AxiMem {
   std::vector<Range> read_errors_, write_errors_;
   std::vector<XorRule> read_xor_;
   uint64_t r_stall_from_ = 0, r_stall_to_ = 0, w_stall_from_ = 0, w_stall_to_ = 0;
+  uint64_t aw_stall_from_ = 0, aw_stall_to_ = 0;
   uint64_t b_stall_from_ = 0, b_stall_to_ = 0;
   std::set<uint64_t> hold_addrs_;
   size_t hold_returned_ = 0;

@@ -385,6 +385,24 @@ class Bench {
               "mid-sample");
   }
 
+  // status_o as the block shows it now.
+  StatusOut status_now() const {
+    StatusOut status;
+    status.rec.tag = top->status_tag_o;
+    status.rec.pulse_count = top->status_pulse_count_o;
+    status.rec.flags = top->status_flags_o;
+    status.rec.abort_index = top->status_abort_index_o;
+    status.rec.sat_count = top->status_sat_count_o;
+    status.rec.ignored_trigs = top->status_ignored_trigs_o;
+    status.rec.emu_sat_count = top->status_emu_sat_count_o;
+    status.rec.reserved = top->status_reserved_o;
+    status.rec.peak_drive_sq = top->status_peak_drive_sq_o;
+    status.rec.peak_field_sq = top->status_peak_field_sq_o;
+    status.written = top->status_written_o;
+    status.wr_err = top->status_wr_err_o;
+    return status;
+  }
+
   // ---------------------------------------------------------------------------
   // Block reset
   // ---------------------------------------------------------------------------
@@ -405,6 +423,7 @@ class Bench {
     ticks_since_reset = 0;
     run(cycles);
     rst_n = true;
+    zero_watch.on_reset(cycle);
     irq_prev = false;
     busy_prev = false;
   }
@@ -571,6 +590,7 @@ class Bench {
   Host host;
   Scoreboard sb;
   kudu_tb::Predictor predictor;
+  kudu_tb::DriveZeroWatch zero_watch;  // the interlock's force_zero in every phase
   std::mt19937 rng;          // the cases' random choices
   std::mt19937 signal_rng;   // synthetic ADC noise and the ext random walk
   std::mt19937 garbage_rng;  // what the converter pins show outside their sample's cycle
@@ -584,6 +604,9 @@ class Bench {
   bool irq_ack = false;
   uint64_t interlock_from = 0, interlock_to = 0;
   bool interlock = false;
+  int interlock_seen_phase = -1;  // phase_o when the sequencer sees the last interlock edge
+  Cplx interlock_seen_dac;        // and the DAC pins then
+  int64_t status_b_to_done = -1;  // status write's B handshake to the done cycle, as last seen
 
   // The converters: sample n's value is on adc_data_i only in the capture cycle, strobe +
   // adc_delay, and the ext pins carry sample n's value only in its dac_update_o cycle.
@@ -657,7 +680,10 @@ class Bench {
     if (predictor.active() && !predictor.load_decided() &&
         cycle >= predictor.pulse()->first_tick_cycle) {
       predictor.decide_load(cycle);
-      if (predictor.loads()) active_delay = predictor.delay();
+      if (predictor.loads()) {
+        active_delay = predictor.delay();
+        zero_watch.on_load(predictor.pulse()->first_tick_cycle - 1);
+      }
     }
     switch (adc_source) {
       case AdcSource::Zero: adc_value = 0; break;
@@ -684,7 +710,10 @@ class Bench {
     irq_ack = ack_pending && cycle == ack_at;
     if (irq_ack) ack_pending = false;
     const bool interlock_now = cycle >= interlock_from && cycle < interlock_to;
-    if (interlock_now && !interlock) predictor.on_interlock(cycle);
+    if (interlock_now && !interlock) {
+      predictor.on_interlock(cycle);
+      zero_watch.on_interlock(cycle);
+    }
     interlock = interlock_now;
     // adc_strobe_o comes from a flop: its value for this cycle is out after the last edge.
     if (rst_n && cycle > 0 && top->adc_strobe_o) on_tick_start();
@@ -826,6 +855,17 @@ class Bench {
                   static_cast<long long>(dac.re), static_cast<long long>(dac.im), trig, irq,
                   mon_valid);
     }
+    // Phases for the ignored triggers; the interlock's force_zero in every phase (8.1).
+    predictor.on_phase(cycle, top->phase_o);
+    if (cycle == interlock_from + 2) {
+      interlock_seen_phase = top->phase_o;
+      interlock_seen_dac = dac;
+    }
+    if (running != nullptr && running->status_b_seen && top->phase_o == flag::kPhDone) {
+      status_b_to_done = static_cast<int64_t>(cycle - running->status_b_cycle);
+    }
+    const std::string forced = zero_watch.check(cycle, dac);
+    if (!forced.empty()) sb.error(cycle, forced, running);
     if (strobe) {
       sb.on_strobe(cycle, adc_value, sext(top->emu_if_o, kDataW), active_delay);
       last_strobe = cycle;
@@ -942,19 +982,7 @@ class Bench {
   }
 
   void end_pulse(Pulse& pulse) {
-    StatusOut status;
-    status.rec.tag = top->status_tag_o;
-    status.rec.pulse_count = top->status_pulse_count_o;
-    status.rec.flags = top->status_flags_o;
-    status.rec.abort_index = top->status_abort_index_o;
-    status.rec.sat_count = top->status_sat_count_o;
-    status.rec.ignored_trigs = top->status_ignored_trigs_o;
-    status.rec.emu_sat_count = top->status_emu_sat_count_o;
-    status.rec.reserved = top->status_reserved_o;
-    status.rec.peak_drive_sq = top->status_peak_drive_sq_o;
-    status.rec.peak_field_sq = top->status_peak_field_sq_o;
-    status.written = top->status_written_o;
-    status.wr_err = top->status_wr_err_o;
+    const StatusOut status = status_now();
     pulse.pred = predictor.finish();
     predictor.cancel();
     running = nullptr;
@@ -1072,6 +1100,11 @@ class CaseRunner {
         args.check_used();
         used_any_.insert(args.used().begin(), args.used().end());
         enable_clear();
+      } else if (command.name == "idle_interlock") {
+        Args args({}, command);
+        idle_interlock(args);
+        args.check_used();
+        used_any_.insert(args.used().begin(), args.used().end());
       } else if (command.name == "rewrites") {
         Args args(defaults_, command);
         rewrites(args);
@@ -1095,6 +1128,11 @@ class CaseRunner {
       } else if (command.name == "read_stall_phases") {
         Args args(defaults_, command);
         read_stall_phases(args);
+        args.check_used();
+        used_any_.insert(args.used().begin(), args.used().end());
+      } else if (command.name == "write_stall_phases") {
+        Args args(defaults_, command);
+        write_stall_phases(args);
         args.check_used();
         used_any_.insert(args.used().begin(), args.used().end());
       } else if (command.name == "report_delays") {
@@ -1289,6 +1327,11 @@ class CaseRunner {
       bench.mem.timing().r_latency_min = std::stoi(range.first);
       bench.mem.timing().r_latency_max = std::stoi(range.second);
     }
+    if (args.has("b_latency")) {
+      const auto range = split_colon(args.str("b_latency", ""), args.where());
+      bench.mem.timing().b_latency_min = std::stoi(range.first);
+      bench.mem.timing().b_latency_max = std::stoi(range.second);
+    }
     auto table_addr = [&](const std::string& stream, uint64_t word) {
       if (stream == "sp") return desc.sp_base + 8 * word;
       if (stream == "gain") return desc.gain_base + 8 * word;
@@ -1324,6 +1367,7 @@ class CaseRunner {
     const std::string stall_r = args.str("stall_r", "");
     const std::string stall_w = args.str("stall_w", "");
     const std::string stall_b = args.str("stall_b", "");
+    const std::string stall_aw = args.str("stall_aw", "");
     const std::string hold_entry = args.str("hold_entry", "");
     const std::string interlock = args.str("interlock", "");
     const std::vector<std::string> ignore_trigs = args.list("ignore_trig");
@@ -1346,6 +1390,12 @@ class CaseRunner {
         if (stall.first == 'b') bench.mem.stall_b(from, length);
       }
     }
+    if (!stall_aw.empty()) {
+      // AWREADY alone held: W is ready, but no W beat goes out before its AW (9).
+      const auto spec = split_colon(stall_aw, args.where());
+      bench.mem.stall_aw(parse_when(spec.first, pulse, bench.div, args.where()),
+                         parse_duration(spec.second, bench.div, args.where()));
+    }
     if (!hold_entry.empty()) {
       const auto spec = split_colon(hold_entry, args.where());
       const uint64_t entry = std::stoull(spec.first);
@@ -1364,18 +1414,38 @@ class CaseRunner {
       bench.interlock_to =
           bench.interlock_from + parse_duration(spec.second, bench.div, args.where());
     }
+    // A trigger the pulse must ignore; the predictor counts it by the phase its edge meets.
+    auto raise_ignored = [&bench, &pulse]() {
+      if (!bench.top->busy_o) {
+        bench.sb.case_error(bench.cycle, "ignored trigger wanted but the block is idle", &pulse);
+        return;
+      }
+      bench.trig = true;
+      bench.trig_off_at = bench.cycle + kTrigHighCycles;
+      bench.predictor.on_trigger_pin(bench.cycle);
+    };
+    // Triggers after the record is frozen are placed from the phases phase_o shows:
+    // "status+<n>" n cycles after status begins; "done" with its edge seen in the done cycle.
+    struct LateTrig {
+      std::string what;
+      bool done_cycle = false;
+      uint64_t after = 0;
+      uint64_t pin = 0;  // trig_i first high
+      bool fired = false;
+    };
+    std::vector<LateTrig> late_trigs;
+    uint64_t status_entered = 0, done_at = 0;
     for (const std::string& when : ignore_trigs) {
+      if (when == "done" || when.rfind("status+", 0) == 0) {
+        LateTrig late;
+        late.what = when;
+        late.done_cycle = when == "done";
+        if (!late.done_cycle) late.after = parse_duration(when.substr(7), bench.div, args.where());
+        late_trigs.push_back(late);
+        continue;
+      }
       const uint64_t at = parse_when(when, pulse, bench.div, args.where());
-      actions.push_back({at, [&bench, &pulse]() {
-                           if (!bench.top->busy_o) {
-                             bench.sb.case_error(bench.cycle, "ignored trigger wanted but the "
-                                                 "block is idle", &pulse);
-                             return;
-                           }
-                           bench.trig = true;
-                           bench.trig_off_at = bench.cycle + kTrigHighCycles;
-                           ++pulse.ignored;
-                         }});
+      actions.push_back({at, raise_ignored});
     }
     bool reset_done = false;
     std::string reset_in_drain;
@@ -1407,7 +1477,65 @@ class CaseRunner {
         bench.reset_block(reset_cycles);
         reset_done = true;
       }
+      if (late_trigs.empty() || reset_done) return;
+      if (bench.top->phase_o == flag::kPhStatus && status_entered == 0) {
+        status_entered = bench.cycle;
+      }
+      if (bench.top->phase_o == flag::kPhDone) done_at = bench.cycle;
+      const int64_t sync = kudu::trigger_seen_cycle(0);
+      for (LateTrig& late : late_trigs) {
+        if (late.fired) continue;
+        uint64_t at = 0;
+        if (late.done_cycle) {
+          // Done is one cycle, after the status write's response: the edge is timed from that
+          // B handshake by the B-to-done latency an earlier pulse showed.
+          if (!pulse.status_b_seen) continue;
+          if (bench.status_b_to_done < sync + 1) {
+            late.fired = true;
+            bench.sb.case_error(bench.cycle, "ignore_trig=done needs an earlier pulse with a status "
+                                "write whose done came at least 3 cycles after its B", &pulse);
+            continue;
+          }
+          at = pulse.status_b_cycle + static_cast<uint64_t>(bench.status_b_to_done - sync);
+        } else {
+          if (status_entered == 0) continue;
+          at = status_entered + late.after;
+        }
+        if (bench.cycle < at) continue;
+        late.fired = true;
+        if (bench.cycle > at) {
+          bench.sb.case_error(bench.cycle, "ignore_trig=" + late.what + " could not be placed",
+                              &pulse);
+          continue;
+        }
+        late.pin = bench.cycle;
+        raise_ignored();
+      }
     });
+    // The case's intent: each late trigger's edge met the phase it names.
+    for (const LateTrig& late : late_trigs) {
+      if (late.pin == 0) {
+        if (!late.fired) {
+          bench.sb.case_error(bench.cycle, "ignore_trig=" + late.what + " never placed", &pulse);
+        }
+        continue;
+      }
+      const uint64_t seen = static_cast<uint64_t>(kudu::trigger_seen_cycle(
+          static_cast<int64_t>(late.pin)));
+      const bool in_done = seen == done_at;
+      const bool in_status = status_entered != 0 && seen >= status_entered && seen < done_at;
+      std::printf("INFO pulse %d (%s): trigger %s: trig_i high at cycle %llu, edge seen %llu; status "
+                  "%llu to %llu, done %llu\n",
+                  pulse.id, name.c_str(), late.what.c_str(),
+                  static_cast<unsigned long long>(late.pin), static_cast<unsigned long long>(seen),
+                  static_cast<unsigned long long>(status_entered),
+                  static_cast<unsigned long long>(done_at - 1),
+                  static_cast<unsigned long long>(done_at));
+      if (late.done_cycle ? !in_done : !in_status) {
+        bench.sb.case_error(bench.cycle, "ignore_trig=" + late.what + ": the edge missed that phase",
+                            &pulse);
+      }
+    }
     if (reset_done) {
       // The block idles with drive zero.
       bench.run(3ull * bench.div);
@@ -1419,6 +1547,17 @@ class CaseRunner {
       bench.sb.case_error(bench.cycle, "the reset point was not reached", &pulse);
     }
     bench.settle();
+    if (!interlock.empty()) {
+      if (bench.cycle <= bench.interlock_from + 2) {
+        bench.sb.case_error(bench.cycle, "the interlock time was not reached", &pulse);
+      } else {
+        std::printf("INFO pulse %d (%s): interlock_i high at cycle %llu, seen in phase %d with "
+                    "the DAC at %lld,%lld\n",
+                    pulse.id, name.c_str(), static_cast<unsigned long long>(bench.interlock_from),
+                    bench.interlock_seen_phase, static_cast<long long>(bench.interlock_seen_dac.re),
+                    static_cast<long long>(bench.interlock_seen_dac.im));
+      }
+    }
     bench.interlock_from = bench.interlock_to = 0;
     bench.mem.clear_faults();
     bench.mem.timing() = saved_timing;
@@ -1469,6 +1608,47 @@ class CaseRunner {
       bench.sb.error(bench.cycle, "a trigger with enable clear started something (spec 8.1)");
     }
     bench.cfg.enable = true;
+  }
+
+  // interlock_i raised in idle between pulses (8.1): no pulse starts, no flag, status_o keeps
+  // the last record, the drive stays zero (the zero watch), and force_zero holds until the next
+  // pulse's active-set load, which releases it: the next pulse line runs normally.
+  void idle_interlock(Args& args) {
+    Bench& bench = bench_;
+    const uint64_t length = parse_duration(args.str("duration", "20c"), bench.div, args.where());
+    const uint64_t after = parse_duration(args.str("after", "2s"), bench.div, args.where());
+    bench.goto_mid();
+    if (bench.running != nullptr || bench.top->busy_o) {
+      throw CaseFailed(args.where() + ": idle_interlock while a pulse runs");
+    }
+    const uint64_t reads = bench.mem.ar_total(), writes = bench.mem.aw_total();
+    const StatusOut before = bench.status_now();
+    const uint64_t checked = bench.zero_watch.checked_cycles();
+    bench.interlock_from = bench.cycle;
+    bench.interlock_to = bench.cycle + length;
+    bool busy = false;
+    const uint64_t stop = bench.cycle + length + after;
+    while (bench.cycle < stop) {
+      bench.step();
+      busy = busy || bench.top->busy_o;
+    }
+    bench.interlock_from = bench.interlock_to = 0;
+    const StatusOut now = bench.status_now();
+    std::printf("INFO idle interlock for %llu cycles: interlock_i high at cycle %llu, seen in phase "
+                "%d\n",
+                static_cast<unsigned long long>(length),
+                static_cast<unsigned long long>(stop - length - after), bench.interlock_seen_phase);
+    if (busy || bench.mem.ar_total() != reads || bench.mem.aw_total() != writes) {
+      bench.sb.error(bench.cycle, "interlock in idle started bus traffic or a pulse (spec 8.1)");
+    }
+    if (now.rec != before.rec || now.written != before.written || now.wr_err != before.wr_err) {
+      bench.sb.error(bench.cycle, "interlock in idle changed status_o (spec 8.1: no flag, the "
+                                  "record unchanged):\n      before " + kudu_tb::status_text(before.rec) +
+                                  "\n      after  " + kudu_tb::status_text(now.rec));
+    }
+    if (bench.zero_watch.checked_cycles() - checked < after) {
+      bench.sb.error(bench.cycle, "idle interlock: the drive-zero watch checked too few cycles");
+    }
   }
 
   void rewrites(Args& args) {
@@ -1720,6 +1900,148 @@ class CaseRunner {
       bench.sb.case_error(bench.cycle, "fewer than 16 phases swept");
     }
     if (underruns != 0) bench.sb.error(bench.cycle, "a 16 us read stall underran (spec 9)");
+  }
+
+  // A 16 us AW/W (or B) stall started at many phases against the tick and, densely, around the
+  // capture push of sample K (9): each must be ridden out. The stall is then grown at the phase
+  // with the least capture slack until it overflows: the longest ridden out at the worst phase.
+  void write_stall_phases(Args& args) {
+    Bench& bench = bench_;
+    const std::string channel = args.str("channel", "w");
+    if (channel != "w" && channel != "b") throw CaseFailed(args.where() + ": channel is w or b");
+    const bool aw_w = channel == "w";
+    const int sample = static_cast<int>(args.integer("sample", 10));
+    const int phases = static_cast<int>(args.integer("phases", 16));
+    const std::string stall = args.str("us", "16");
+    const uint64_t stall_cycles = parse_duration(stall + "us", bench.div, args.where());
+    // Sample K's push (its dac_update_o) is the spec's strobe-to-DAC latency after its tick.
+    const int push = kudu::ctrl_latency(static_cast<int>(args.integer("adc_delay", 0)));
+    std::vector<int> offsets;
+    for (int index = 0; index < phases; ++index) offsets.push_back(index * bench.div / phases);
+    for (const std::string& extra : args.list("extra")) offsets.push_back(std::stoi(extra));
+    for (const std::string& near : args.list("push")) offsets.push_back(push + std::stoi(near));
+    std::sort(offsets.begin(), offsets.end());
+    offsets.erase(std::unique(offsets.begin(), offsets.end()), offsets.end());
+    if (!offsets.empty() && offsets.front() < 0) {
+      throw CaseFailed(args.where() + ": a stall phase before tick " + std::to_string(sample));
+    }
+    const char* what = aw_w ? "AW/W" : "B";
+    const std::string label = aw_w ? "write" : "bresp";
+
+    // One pulse with the stall of `cycles` from tick K + offset; true if it was ridden out.
+    auto run_stall = [&](int offset, uint64_t cycles, const std::string& expect, int64_t* slack) {
+      Args pulse_args = args;
+      pulse_args.set("stall_" + channel, "s" + std::to_string(sample) + "+" +
+                                             std::to_string(offset) + ":" +
+                                             std::to_string(cycles) + "c");
+      pulse_args.set("expect", expect);
+      pulse_args.set("name", "stall_" + channel + "_" + std::to_string(cycles) + "c_phase_" +
+                                 std::to_string(offset));
+      Pulse* pulse = run_one(pulse_args);
+      args.absorb(pulse_args);
+      if (slack != nullptr) *slack = pulse->pred.cap_slack;
+      return (pulse->pred.flags & flag::kFlagCapOverflow) == 0;
+    };
+
+    int overflows = 0;
+    int64_t worst = -1;
+    int worst_offset = -1;
+    bool worst_cut = false;
+    for (int offset : offsets) {
+      int64_t slack = -1;
+      const bool ridden = run_stall(offset, stall_cycles, "done", &slack);
+      overflows += ridden ? 0 : 1;
+      std::printf("INFO %s stall %s us from tick + %d cycles (push %+d): %s, least capture slack "
+                  "%lld cycles\n",
+                  what, stall.c_str(), offset, offset - push,
+                  ridden ? "ridden out" : "capture overflow", static_cast<long long>(slack));
+      // The worst phase: the first that overflows, else the least slack.
+      if (worst_cut) continue;
+      if (!ridden) {
+        worst_cut = true;
+        worst_offset = offset;
+      } else if (slack >= 0 && (worst < 0 || slack < worst)) {
+        worst = slack;
+        worst_offset = offset;
+      }
+    }
+    std::printf("MEASURED %s_stall_%sus_phases=%zu overflows=%d (target 0 at every phase)\n",
+                label.c_str(), stall.c_str(), offsets.size(), overflows);
+    if (overflows == 0) {
+      std::printf("MEASURED worst_phase_%s_stall_us=%s (target 16): ridden out at every one of %zu "
+                  "phases against the tick; least capture slack %lld cycles at tick + %d (push "
+                  "%+d)\n",
+                  label.c_str(), stall.c_str(), offsets.size(), static_cast<long long>(worst),
+                  worst_offset, worst_offset - push);
+    }
+    if (static_cast<int>(offsets.size()) < 16) {
+      bench.sb.case_error(bench.cycle, "fewer than 16 phases swept");
+    }
+    if (overflows != 0) {
+      bench.sb.error(bench.cycle, std::string("a 16 us ") + what +
+                                      " stall overflowed the capture store (spec 9)");
+    }
+    if (worst_offset < 0) {
+      bench.sb.error(bench.cycle, "no phase gave a capture slack: the sweep shows nothing");
+      return;
+    }
+
+    // Grow the stall at the worst phase: the listed lengths up to the first that overflows, then
+    // halving to the cycle between the longest ridden out and the shortest overflowing.
+    std::vector<uint64_t> grow;
+    for (const std::string& length : args.list("grow")) {
+      grow.push_back(parse_duration(length + "us", bench.div, args.where()));
+    }
+    std::sort(grow.begin(), grow.end());
+    uint64_t ridden_max = worst_cut ? 0 : stall_cycles;
+    uint64_t cut_min = worst_cut ? stall_cycles : 0;
+    const std::string either = "done|aborted+cap_overflow";
+    if (!worst_cut) {
+      for (uint64_t cycles : grow) {
+        if (cycles <= stall_cycles) continue;
+        if (run_stall(worst_offset, cycles, either, nullptr)) {
+          ridden_max = cycles;
+        } else {
+          cut_min = cycles;
+          break;
+        }
+      }
+    } else {
+      for (auto length = grow.rbegin(); length != grow.rend(); ++length) {
+        if (*length >= stall_cycles) continue;
+        if (run_stall(worst_offset, *length, either, nullptr)) {
+          ridden_max = *length;
+          break;
+        }
+        cut_min = *length;
+      }
+    }
+    if (cut_min == 0) {
+      bench.sb.error(bench.cycle, "the longest " + std::string(what) +
+                                      " stall listed did not overflow: the growth shows nothing");
+      return;
+    }
+    if (ridden_max == 0) {
+      bench.sb.error(bench.cycle, "the shortest " + std::string(what) +
+                                      " stall listed overflowed: the growth shows nothing");
+      return;
+    }
+    while (cut_min - ridden_max > 1) {
+      const uint64_t middle = ridden_max + (cut_min - ridden_max) / 2;
+      if (run_stall(worst_offset, middle, either, nullptr)) {
+        ridden_max = middle;
+      } else {
+        cut_min = middle;
+      }
+    }
+    const double longest_us = static_cast<double>(ridden_max) / kCyclesPerUs;
+    std::printf("MEASURED longest_%s_stall_worst_phase_us=%.3f (target 16): %llu cycles from tick + "
+                "%d (push %+d), the longest %s stall ridden out there; %llu overflows\n",
+                label.c_str(), longest_us, static_cast<unsigned long long>(ridden_max), worst_offset,
+                worst_offset - push, what, static_cast<unsigned long long>(cut_min));
+    if (ridden_max < 16ull * kCyclesPerUs) {
+      bench.sb.error(bench.cycle, "longest_" + label + "_stall_worst_phase_us below the 16 us target");
+    }
   }
 
   void report_delays() {

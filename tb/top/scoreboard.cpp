@@ -14,8 +14,12 @@ constexpr uint32_t kCountMax = 0xffff;    // 16-bit saturating status counters
 constexpr int kCaptureMargin = 8;         // words after each buffer that must stay untouched
 constexpr int kDescBeats = 16;            // the descriptor is one 16-beat burst
 constexpr int kDescRefetches = 3;         // re-fetches after the first read (5.1)
-constexpr int kFifoDepth = 16;            // prefetch and capture FIFO entries (9)
-constexpr int kPrimeEntries = 17;         // staging register and 16 FIFO entries (8.1)
+constexpr int kFifoDepth = 16;            // prefetch FIFO entries (9)
+constexpr int kPrimeEntries = kFifoDepth + 1;  // staging register and 16 FIFO entries (8.1)
+// Capture store entries: one more than the prefetch FIFO, so that a write stall starting just
+// after a push, which holds that sample before its AW can go out, still takes the 16 pushes
+// of a 16 us stall (9).
+constexpr int kCapDepth = 17;
 constexpr int kEmuUpdateLimit = 64;       // DAC update to the emulator's result (6.4)
 constexpr uint64_t kNever = std::numeric_limits<uint64_t>::max();
 // Internal latencies the specification leaves to the design: an outcome that hangs on one of
@@ -125,6 +129,9 @@ void Predictor::begin(Pulse* pulse, bool addr_err) {
   unexpected_reads_ = 0;
   load_decided_ = false;
   loads_ = false;
+  trig_pins_.clear();
+  phases_.clear();
+  phases_until_ = 0;
 }
 
 uint64_t Predictor::tick(int64_t index) const {
@@ -230,6 +237,16 @@ void Predictor::on_interlock(uint64_t cycle) {
   interlock_cycle_ = cycle;
 }
 
+void Predictor::on_trigger_pin(uint64_t cycle) {
+  if (pulse_ != nullptr) trig_pins_.push_back(cycle);
+}
+
+void Predictor::on_phase(uint64_t cycle, int phase) {
+  if (pulse_ == nullptr) return;
+  phases_until_ = cycle;
+  if (phases_.empty() || phases_.back().second != phase) phases_.push_back({cycle, phase});
+}
+
 void Predictor::undecided(Prediction& pred, const std::string& why) const {
   if (pred.decided) pred.why_undecided = why;
   pred.decided = false;
@@ -252,6 +269,27 @@ Prediction Predictor::finish() {
   if (unexpected_reads_ > 0) {
     pred.block_errors.push_back(std::to_string(unexpected_reads_) +
                                 " R beats outside the descriptor and the pulse's used tables");
+  }
+  // Each ignored trigger counts by the phase its synchronized edge is seen in (8.1): fetch to
+  // drain in the record and status_o; status and done (the record is frozen at the drain's end)
+  // in status_o only. Which cycle status begins depends on the drain's internal latencies, so the
+  // phase is the one phase_o shows in the edge's cycle.
+  for (const uint64_t pin : trig_pins_) {
+    const uint64_t seen = static_cast<uint64_t>(kudu::trigger_seen_cycle(static_cast<int64_t>(pin)));
+    int phase = -1;
+    for (const auto& change : phases_) {
+      if (change.first > seen) break;
+      phase = change.second;
+    }
+    if (seen > phases_until_) phase = -1;  // after the pulse ended
+    if (phase == kPhStatus || phase == kPhDone) {
+      ++pred.ignored_frozen;
+    } else if (phase >= kPhFetch && phase <= kPhDrain) {
+      ++pred.ignored_record;
+    } else {
+      undecided(pred, "a trigger meant to be ignored is seen at cycle " + std::to_string(seen) +
+                          ", outside the pulse (phase " + std::to_string(phase) + ")");
+    }
   }
   return pred;
 }
@@ -441,10 +479,14 @@ void Predictor::evaluate(Prediction& pred, bool up_to_load) const {
     }
   }
   int underrun_at = -1;
+  uint64_t overflow_seen = kNever;  // a push that found the capture store full, seen at u + 1
+  uint64_t overflow_push = 0;
   // Sample by sample: the underrun at the tick, then the overflow one cycle after the push.
   int pushes = 0;
   size_t free_index = 0;
   int freed_strict = 0;
+  size_t slack_index = 0;
+  int slack_freed = 0;
   for (uint32_t index = 0; index < n_all; ++index) {
     const uint64_t tick_cycle = tick(index);
     if (tick_cycle >= best) break;
@@ -481,7 +523,9 @@ void Predictor::evaluate(Prediction& pred, bool up_to_load) const {
       const int occupancy_loose = pushes - freed_loose;
       const uint64_t seen = static_cast<uint64_t>(
           kudu::abort_seen_cycle(kudu::AbortCause::CapOverflow, static_cast<int64_t>(push)));
-      if (occupancy_strict >= kFifoDepth && occupancy_loose >= kFifoDepth) {
+      if (occupancy_strict >= kCapDepth && occupancy_loose >= kCapDepth) {
+        overflow_seen = seen;
+        overflow_push = push;
         if (seen < best) {
           best = seen;
           best_flags = kFlagCapOverflow;
@@ -490,13 +534,42 @@ void Predictor::evaluate(Prediction& pred, bool up_to_load) const {
         }
         break;
       }
-      if (occupancy_strict >= kFifoDepth) {
+      if (occupancy_strict >= kCapDepth) {
         undecided(pred, "a v burst's last W beat in the cycle of a push into a full capture FIFO");
+      }
+      // Capture slack: how long before this push the free that made room for it came. A write
+      // stall that delays that free by as many cycles overflows here.
+      const int needed = pushes - (kCapDepth - 1);
+      if (needed > 0) {
+        while (slack_index < frees_.size() && slack_freed < needed) {
+          slack_freed += frees_[slack_index].second;
+          ++slack_index;
+        }
+        if (slack_freed >= needed && frees_[slack_index - 1].first < push) {
+          const int64_t slack = static_cast<int64_t>(push - frees_[slack_index - 1].first);
+          if (pred.cap_slack < 0 || slack < pred.cap_slack) pred.cap_slack = slack;
+        }
       }
       ++pushes;
     }
   }
-  if (best != kNever && best <= last_update) {
+  // After the normal end at the last DAC update only the capture store can still abort: the last
+  // sample's push, which finds it full, is seen in the drain at u + 1 and aborts with abort_index
+  // n_all like an overflow at any earlier push. Every other cause seen after the last update
+  // leaves the pulse done (a BRESP error only adds its flag; the interlock only forces the drive
+  // to zero).
+  const uint64_t post_end = last_update + 1;
+  const bool run_abort = best != kNever && best <= last_update;
+  if (!run_abort && overflow_seen == post_end) {
+    if (interlock_seen == post_end) {
+      undecided(pred, "the interlock seen in the cycle of the overflow after the normal end");
+    }
+    best = post_end;
+    best_flags = kFlagCapOverflow;
+    best_cause = "cap_overflow";
+    best_event = overflow_push;
+  }
+  if (run_abort || overflow_seen == post_end) {
     pred.aborted = true;
     pred.flags = kFlagAborted | best_flags;
     pred.cause = best_cause;
@@ -649,6 +722,8 @@ void Scoreboard::on_pulse_end(Pulse& pulse, uint64_t cycle, const StatusOut& sta
   pulse.end_cycle = cycle;
   pulse.status = status;
   const Prediction& pred = pulse.pred;
+  pulse.ignored = pred.ignored_record;
+  pulse.ignored_frozen = pred.ignored_frozen;
   if (pred.fetch_ended) {
     pulse.desc = pred.desc;
     pulse.version = host_.version_by_tag(pred.tag);
@@ -727,15 +802,20 @@ void Scoreboard::check_status(Pulse& pulse, uint64_t ar_total, uint64_t desc_rea
     error(cycle, "status tag " + hex(rec.tag) + ", expected " + hex(pred.tag) +
                      " (the tag read; spec 8.1)", &pulse);
   }
+  // status_o counts the triggers of status and done too (8.1).
+  const int ignored_all = pulse.ignored + pulse.ignored_frozen;
   const bool trig_flag = (rec.flags & kFlagTrigIgnored) != 0;
-  if (trig_flag != (pulse.ignored > 0)) {
-    error(cycle, "trig_ignored flag " + std::to_string(trig_flag) + " after " +
-                     std::to_string(pulse.ignored) + " ignored triggers", &pulse);
+  if (trig_flag != (ignored_all > 0)) {
+    error(cycle, "status_o trig_ignored flag " + std::to_string(trig_flag) + " after " +
+                     std::to_string(pulse.ignored) + " ignored triggers up to the drain's end and " +
+                     std::to_string(pulse.ignored_frozen) + " in status or done", &pulse);
   }
-  const uint32_t want_ignored = std::min<uint32_t>(pulse.ignored, kCountMax);
+  const uint32_t want_ignored = std::min<uint32_t>(ignored_all, kCountMax);
   if (rec.ignored_trigs != want_ignored) {
-    error(cycle, "ignored_trigs " + std::to_string(rec.ignored_trigs) + ", expected " +
-                     std::to_string(want_ignored), &pulse);
+    error(cycle, "status_o ignored_trigs " + std::to_string(rec.ignored_trigs) + ", expected " +
+                     std::to_string(want_ignored) + " (" + std::to_string(pulse.ignored) +
+                     " up to the drain's end, " + std::to_string(pulse.ignored_frozen) +
+                     " in status or done)", &pulse);
   }
   if (rec.pulse_count != pulse.pulse_count) {
     error(cycle, "pulse_count " + std::to_string(rec.pulse_count) + ", expected " +
@@ -780,7 +860,9 @@ void Scoreboard::final_check(Pulse& pulse) {
   want.tag = pred.tag;
   want.pulse_count = pulse.pulse_count;
   want.abort_index = static_cast<uint16_t>(pred.aborted ? pred.abort_index : 0);
-  want.ignored_trigs = static_cast<uint16_t>(std::min<uint32_t>(pulse.ignored, kCountMax));
+  // status_o: every ignored trigger, those of status and done included (8.1).
+  const int ignored_all = pulse.ignored + pulse.ignored_frozen;
+  want.ignored_trigs = static_cast<uint16_t>(std::min<uint32_t>(ignored_all, kCountMax));
   const bool ran = pulse.armed;
   want.sat_count = static_cast<uint16_t>(ran ? std::min<uint32_t>(model_.sat_count(), kCountMax) : 0);
   want.emu_sat_count =
@@ -789,7 +871,7 @@ void Scoreboard::final_check(Pulse& pulse) {
   want.peak_field_sq = ran ? model_.peak_field_sq() : 0;
   want.reserved = 0;
   want.flags = pred.flags;
-  if (pulse.ignored > 0) want.flags |= kFlagTrigIgnored;
+  if (ignored_all > 0) want.flags |= kFlagTrigIgnored;
   if (want.sat_count > 0) want.flags |= kFlagSaturated;
   if (ran && model_.emu_state_sat()) want.flags |= kFlagEmuStateSat;
   if (ran && model_.emu_out_sat()) want.flags |= kFlagEmuOutSat;
@@ -802,10 +884,18 @@ void Scoreboard::final_check(Pulse& pulse) {
   if (pred.fetch_ended && host_.in_memory(pred.desc.status_base, 32) &&
       host_.canary_words(pred.desc.status_base) >= Host::kStatusWords) {
     if (pulse.status.written) {
+      // The record in memory was frozen at the drain's end: it counts no trigger of status or
+      // done.
+      StatusRec want_memory = want;
+      want_memory.ignored_trigs =
+          static_cast<uint16_t>(std::min<uint32_t>(pulse.ignored, kCountMax));
+      want_memory.flags &= ~kFlagTrigIgnored;
+      if (pulse.ignored > 0) want_memory.flags |= kFlagTrigIgnored;
       const StatusRec in_memory = host_.read_status(pred.desc.status_base);
-      if (in_memory != want) {
+      if (in_memory != want_memory) {
         error(cycle, "status record in memory differs from the model:\n      memory   " +
-                         status_text(in_memory) + "\n      expected " + status_text(want), &pulse);
+                         status_text(in_memory) + "\n      expected " + status_text(want_memory),
+              &pulse);
       }
     } else if (!written && !host_.status_is_canary(pred.desc.status_base)) {
       error(cycle, "status record in memory changed though none was due or answered", &pulse);
@@ -886,12 +976,12 @@ void Scoreboard::check_capture(Pulse& pulse) {
       }
     }
     // An abort discards only what still waits in the capture FIFO: every sample pushed before
-    // it is written, or among the last 16 (plus the one whose update met the abort).
+    // it is written, or among the last 17 (plus the one whose update met the abort).
     const int64_t abort_index = pulse.pred.abort_index;
-    if (aborted && first_gap >= 0 && first_gap < abort_index - kFifoDepth - 1) {
+    if (aborted && first_gap >= 0 && first_gap < abort_index - kCapDepth - 1) {
       error(cycle, std::string("capture ") + names[buffer] + " stops at sample " +
-                       std::to_string(first_gap) + ", more than the capture FIFO's " +
-                       std::to_string(kFifoDepth) + " before abort_index " +
+                       std::to_string(first_gap) + ", more than the capture store's " +
+                       std::to_string(kCapDepth) + " before abort_index " +
                        std::to_string(abort_index), &pulse);
     }
   }
@@ -1054,6 +1144,56 @@ void Scoreboard::finish() {
       error(owned->trig_cycle, "pulse never fully checked (did it end?)", owned.get());
     }
   }
+}
+
+// ---------------------------------------------------------------------------
+// Drive forced to zero by the interlock in every phase
+// ---------------------------------------------------------------------------
+void DriveZeroWatch::on_reset(uint64_t release_cycle) {
+  armed_ = true;
+  reported_ = false;
+  from_reset_ = true;
+  first_high_ = release_cycle;
+  seen_ = 0;
+  zero_from_ = release_cycle;
+}
+
+void DriveZeroWatch::on_interlock(uint64_t first_high) {
+  const uint64_t seen = static_cast<uint64_t>(
+      kudu::abort_seen_cycle(kudu::AbortCause::Interlock, static_cast<int64_t>(first_high)));
+  if (armed_) {
+    // Already forced: the drive stays off; a later edge only moves the release further.
+    seen_ = std::max(seen_, seen);
+    return;
+  }
+  armed_ = true;
+  reported_ = false;
+  from_reset_ = false;
+  first_high_ = first_high;
+  seen_ = seen;
+  zero_from_ = static_cast<uint64_t>(kudu::drive_zero_cycle(static_cast<int64_t>(seen)));
+}
+
+void DriveZeroWatch::on_load(uint64_t pre_tick) {
+  // A level seen at or after the pre-tick is a cause of that pulse (it cancels or aborts it):
+  // the drive stays off.
+  if (armed_ && seen_ < pre_tick) armed_ = false;
+}
+
+std::string DriveZeroWatch::check(uint64_t cycle, const kudu::Cplx& dac) {
+  if (!armed_ || cycle < zero_from_) return "";
+  ++checked_cycles_;
+  if (dac == kudu::Cplx{} || reported_) return "";
+  reported_ = true;
+  if (from_reset_) {
+    return "DAC " + cplx_str(dac) + " after reset (released at cycle " +
+           std::to_string(first_high_) + ") before any active-set load: force_zero holds from " +
+           "reset to the first load (spec 8.1)";
+  }
+  return "DAC " + cplx_str(dac) + " with the interlock's force_zero up: interlock_i first high " +
+         "at cycle " + std::to_string(first_high_) + ", seen " + std::to_string(seen_) +
+         ", drive zero from cycle " + std::to_string(zero_from_) +
+         " until the next active-set load, in every phase (spec 8.1)";
 }
 
 }  // namespace kudu_tb

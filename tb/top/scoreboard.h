@@ -91,6 +91,11 @@ struct Prediction {
   bool status_b = false;       // a B response reached the status slot
   uint32_t status_resp = 0;
   int64_t stall_slack = -1;    // least cycles between an entry landing and its tick (k >= 17)
+  // Ignored triggers by the phase their synchronized edge is seen in (8.1): fetch to drain
+  // count in the record; status and done reach status_o only, after the record is frozen.
+  int ignored_record = 0;
+  int ignored_frozen = 0;
+  int64_t cap_slack = -1;      // least cycles between the free that made room for a push and it
   std::vector<std::string> block_errors;  // the bus shows the block breaking a rule
 };
 
@@ -137,7 +142,8 @@ struct Pulse {
   uint32_t cfg_adc_delay = 0;
   uint32_t pulse_count = 0;       // expected pulse_count
   PulseExpect expect;
-  int ignored = 0;
+  int ignored = 0;                // ignored triggers in the record (fetch to drain)
+  int ignored_frozen = 0;         // and in status or done: status_o only
   uint64_t ar_before = 0;         // AR count at the trigger
   uint64_t desc_reads_before = 0;
 
@@ -185,6 +191,10 @@ class Predictor {
   void cancel() { pulse_ = nullptr; }
   void on_event(const AxiEvent& event);
   void on_interlock(uint64_t cycle);  // the first cycle interlock_i is high at an edge
+  // The first cycle trig_i is high at an edge, for a trigger the pulse must ignore.
+  void on_trigger_pin(uint64_t cycle);
+  // phase_o in this cycle: which phase an ignored trigger's edge falls in.
+  void on_phase(uint64_t cycle, int phase);
   // At the first tick's strobe cycle: the load is decided by then (events up to the pre-tick).
   bool load_decided() const { return load_decided_; }
   void decide_load(uint64_t cycle);
@@ -221,11 +231,37 @@ class Predictor {
   std::vector<std::pair<uint64_t, int>> frees_;  // v bursts' last W handshakes, entries freed
   bool interlock_ = false;
   uint64_t interlock_cycle_ = 0;
+  std::vector<uint64_t> trig_pins_;                 // ignored triggers' first high cycles
+  std::vector<std::pair<uint64_t, int>> phases_;    // phase_o changes: (cycle, phase)
+  uint64_t phases_until_ = 0;                        // last cycle phase_o was observed
   bool status_b_ = false;
   uint32_t status_resp_ = 0;
   uint64_t unexpected_reads_ = 0;
   bool load_decided_ = false;
   bool loads_ = false;
+};
+
+// The interlock forces the drive to zero in every phase (8.1): the pins are zero from the
+// third cycle after the synchronized level is seen until the next pulse's active-set load, also
+// after a pulse that ended on a fill or flattop sample, whose drive would otherwise hold to the
+// next DAC update. The same holds from reset to the first load.
+class DriveZeroWatch {
+ public:
+  void on_reset(uint64_t release_cycle);
+  void on_interlock(uint64_t first_high);  // rising edge of interlock_i at the pin
+  void on_load(uint64_t pre_tick);         // a predicted active-set load at this pre-tick
+  // The rule's breach in this cycle (once per interlock), else empty.
+  std::string check(uint64_t cycle, const kudu::Cplx& dac);
+  uint64_t checked_cycles() const { return checked_cycles_; }
+
+ private:
+  bool armed_ = true;       // from the start of simulation, which begins in reset
+  bool reported_ = false;
+  uint64_t first_high_ = 0;
+  uint64_t seen_ = 0;       // the sequencer sees the level
+  uint64_t zero_from_ = 0;  // DAC zero from here
+  bool from_reset_ = true;
+  uint64_t checked_cycles_ = 0;
 };
 
 class Scoreboard {

@@ -65,3 +65,20 @@ top_adc_delay_CMD = $(BIN_top_div128) $(VRUN_ARGS) +verilator+seed+111 +seed=111
 RUNS += top_emu_sat
 top_emu_sat_DEPS = $(BIN_top_div128) $(TOP_CASES)
 top_emu_sat_CMD = $(BIN_top_div128) $(VRUN_ARGS) +verilator+seed+112 +seed=112 +case=emu_sat
+
+# A capture overflow at the last sample's push, seen in the drain after the normal end, at both
+# SAMPLE_DIV builds.
+RUNS += top_last_push
+top_last_push_DEPS = $(BIN_top_div128) $(BIN_top_div500) $(TOP_CASES)
+top_last_push_CMD = $(BIN_top_div128) $(VRUN_ARGS) +verilator+seed+113 +seed=113 +case=last_push \
+  && $(BIN_top_div500) $(VRUN_ARGS) +verilator+seed+114 +seed=114 +case=last_push
+
+# Triggers during status and in the done cycle: counted in status_o, not in the frozen record.
+RUNS += top_late_trigger
+top_late_trigger_DEPS = $(BIN_top_div128) $(TOP_CASES)
+top_late_trigger_CMD = $(BIN_top_div128) $(VRUN_ARGS) +verilator+seed+115 +seed=115 +case=late_trigger
+
+# The interlock's force_zero after the normal end (drain, status, idle) and between pulses.
+RUNS += top_interlock_idle
+top_interlock_idle_DEPS = $(BIN_top_div128) $(TOP_CASES)
+top_interlock_idle_CMD = $(BIN_top_div128) $(VRUN_ARGS) +verilator+seed+116 +seed=116 +case=interlock_idle

@@ -1,7 +1,7 @@
-// Unit test of kudu_capture from the specification (sections 5.3, 5.4, 8.1, 9, 10):
-// a C++ write-port responder plays the AXI master (random AW/W backpressure, random
-// in-order B latency, optional errors) over a memory; checks capture placement and
-// burst rules, overflow (strobed the cycle after the push), errors, abort, the
+// Unit test of kudu_capture from the specification (5.3, 5.4, 8.1, 9, 10): a C++ write-port
+// responder plays the AXI master (random AW/W backpressure and B latency, errors) over a memory;
+// checks placement, burst rules (at most min(BURST_LEN, 8) beats), the 17-entry store and its
+// overflow (strobed the cycle after the push), repeated fills of the ring, errors, abort, the
 // 32-byte status record as one 4-beat burst, idle_o and reset.
 #include <algorithm>
 #include <cstdint>
@@ -26,7 +26,12 @@ namespace {
 
 constexpr int kDataW = 18;
 constexpr int kBurstLen = TB_BURST_LEN;  // must match the build's -GBURST_LEN
-constexpr long kFifoDepth = 16;          // capture FIFO entries
+// The capture store holds 17 samples: a write stall starting just after a push catches that
+// sample before its AW goes out, and the 16 pushes of a 16 us stall still need room (9).
+constexpr long kCapDepth = 17;
+// Capture bursts stop at half the store, rounded down, so the next burst's samples collect
+// while one is written.
+constexpr int kCapBurst = std::min<int>(kBurstLen, static_cast<int>(kCapDepth / 2));
 constexpr uint32_t kPageBytes = 4096;    // AXI bursts never cross 4 KB
 constexpr uint32_t kWordBytes = 8;
 constexpr int kStatusWords = 4;          // the 32-byte status record
@@ -74,6 +79,12 @@ struct CaseSpec {
   bool hold_aw = false;
   bool hold_w = false;
   long hold_pushes = 0;
+  // Repeated fills of the ring: AW held while fill_sizes[i] samples are pushed, then released
+  // until every sample is written and answered, once per size; pushes only while AW is held.
+  std::vector<long> fill_sizes;
+  // Overflow pushes wanted in the case (1 = the first push), checked when not empty.
+  std::vector<long> expect_overflow_pushes;
+  bool check_overflow_pushes = false;
 };
 
 struct WriteBurst {
@@ -157,12 +168,31 @@ class Harness {
       if (!abort_ && spec.abort_after_pushes >= 0 && pushes_ >= spec.abort_after_pushes) raise_abort();
       if (!abort_ && spec.abort_on_overflow && overflow_seen_) raise_abort();
       if (abort_) break;
-      if ((hold_aw_ || hold_w_) && pushes_ >= spec.hold_pushes && pending_push_.empty()) {
+      const bool filling = !spec.fill_sizes.empty();
+      if (!filling && (hold_aw_ || hold_w_) && pushes_ >= spec.hold_pushes && pending_push_.empty()) {
         hold_aw_ = false;
         hold_w_ = false;
       }
-      const bool stop_pushing = pushes_ >= spec.n_samples || (dropped_ > 0 && !(hold_aw_ || hold_w_));
-      if (stop_pushing && pending_push_.empty()) break;
+      bool fills_over = false;
+      if (filling) {
+        if (hold_aw_ && pushes_ - fill_start_ >= spec.fill_sizes[fills_done_] && pending_push_.empty()) {
+          // The fill is complete: the store holds min(size, 17) samples, none of them sent.
+          const long want = std::min(spec.fill_sizes[fills_done_], kCapDepth);
+          checker_.expect(occupancy_high() == want, "fill %ld of %ld samples holds %ld (%ld held)", fills_done_,
+                          spec.fill_sizes[fills_done_], want, occupancy_high());
+          if (want == kCapDepth) ++full_fills_;
+          hold_aw_ = false;
+          ++fills_done_;
+        } else if (!hold_aw_ && fills_done_ < static_cast<long>(spec.fill_sizes.size()) && !busy() &&
+                   pending_push_.empty()) {
+          hold_aw_ = true;
+          fill_start_ = pushes_;
+        }
+        fills_over = fills_done_ >= static_cast<long>(spec.fill_sizes.size());
+      }
+      const bool stop_pushing = pushes_ >= spec.n_samples || fills_over ||
+                                (!filling && dropped_ > 0 && !(hold_aw_ || hold_w_)) || (filling && !hold_aw_);
+      if (stop_pushing && pending_push_.empty() && (!filling || fills_over)) break;
       push_now_ = !stop_pushing && cycle_ >= next_push;
       if (push_now_) next_push = cycle_ + spec.push_period;
       one_cycle();
@@ -221,6 +251,17 @@ class Harness {
       samples_written_ += accepted_;
     }
     if (!spec.cap_en) expect(capture_words_ == 0, "nothing is written without cap_en");
+    if (spec.check_overflow_pushes) {
+      std::string want, got;
+      for (long push : spec.expect_overflow_pushes) want += " " + std::to_string(push);
+      for (long push : overflow_pushes_) got += " " + std::to_string(push);
+      checker_.expect(overflow_pushes_ == spec.expect_overflow_pushes, "overflow_o for pushes [%s ] (got [%s ])",
+                      want.c_str(), got.c_str());
+    }
+    if (!spec.fill_sizes.empty()) {
+      checker_.expect(fills_done_ == static_cast<long>(spec.fill_sizes.size()), "all %zu fills of the ring made (%ld)",
+                      spec.fill_sizes.size(), fills_done_);
+    }
   }
 
   long uniform(long lo, long hi) { return std::uniform_int_distribution<long>(lo, hi)(rng_); }
@@ -231,6 +272,7 @@ class Harness {
   long overflows_ = 0, wr_errors_ = 0, status_writes_ = 0, status_errors_ = 0, resets_ = 0;
   long aborts_ = 0, aborts_completed_ = 0, bursts_done_after_abort_ = 0, ambiguous_pushes_ = 0;
   long capture_words_ = 0, status_bursts_ = 0;
+  long capped_bursts_ = 0, full_fills_ = 0;
 
  private:
   void count_cycle() {
@@ -247,6 +289,8 @@ class Harness {
     wr_err_pending_.clear();
     stat_done_pending_.clear();
     pushes_ = accepted_ = dropped_ = 0;
+    fills_done_ = fill_start_ = 0;
+    overflow_pushes_.clear();
     next_u_ = next_v_ = 0;
     freed_ = 0;
     expect_v_ = false;
@@ -436,6 +480,7 @@ class Harness {
                         "overflow_o %ld cycles after its push, expected %d (the sequencer sees it at u + 1)",
                         cycle_ - push.cycle, kOverflowDelay);
         if (push.stored) samples_.pop_back();
+        overflow_pushes_.push_back(push.number);
         ++dropped_;
         pending_push_.pop_front();
         if (next_u_ > accepted_) expect(false, "a burst covered a dropped sample");
@@ -535,8 +580,8 @@ class Harness {
       w_queue_.push_back({BurstKind::Status, addr, 0, beats, 0});
       return;
     }
-    checker_.expect(beats >= 1 && beats <= kBurstLen, "capture burst of %d beats within BURST_LEN %d", beats,
-                    kBurstLen);
+    checker_.expect(beats >= 1 && beats <= kCapBurst, "capture burst of %d beats within min(BURST_LEN %d, 8) = %d",
+                    beats, kBurstLen, kCapBurst);
     if (aborted_)
       checker_.expect(cycle_ <= abort_cycle_, "no capture burst starts after abort_i (abort from cycle %ld)",
                       abort_cycle_);
@@ -557,14 +602,15 @@ class Harness {
       const long room_v = (kPageBytes - v_addr % kPageBytes) / kWordBytes;
       checker_.expect(beats <= room_v, "the v burst of the same %d samples at 0x%08x stays inside its 4 KB page", beats,
                       v_addr);
-      const long lower = std::min<long>({kBurstLen, rise_min_waiting_, room_u, room_v});
+      const long lower = std::min<long>({kCapBurst, rise_min_waiting_, room_u, room_v});
       checker_.expect(beats >= lower,
-                      "u burst of %d beats is min(BURST_LEN, samples waiting %ld, u page room %ld, v page room %ld) = "
-                      "%ld",
+                      "u burst of %d beats is min(BURST_LEN, 8, samples waiting %ld, u page room %ld, v page room "
+                      "%ld) = %ld",
                       beats, rise_min_waiting_, room_u, room_v, lower);
-      if (beats == kBurstLen) ++full_bursts_;
+      if (beats == kCapBurst) ++full_bursts_;
+      if (beats == kCapBurst && kCapBurst < kBurstLen && rise_min_waiting_ > kCapBurst) ++capped_bursts_;
       if (beats == 1) ++single_bursts_;
-      if ((beats == room_u || beats == room_v) && beats < kBurstLen && beats < rise_min_waiting_) ++page_cut_bursts_;
+      if ((beats == room_u || beats == room_v) && beats < kCapBurst && beats < rise_min_waiting_) ++page_cut_bursts_;
       next_u_ += beats;
       expect_v_ = true;
       pending_v_beats_ = beats;
@@ -635,6 +681,7 @@ class Harness {
     // Verdict from the FIFO occupancy: entries are freed once the v burst of
     // their samples has gone out; the cycle of that last beat is either way.
     PendingPush push;
+    push.number = pushes_;
     push.cycle = cycle_;
     push.stored = spec_.cap_en;
     push.occ_high = occupancy_high();
@@ -642,9 +689,9 @@ class Harness {
     const bool freeing_now = w_handshake_ && !w_queue_.empty() && w_queue_.front().kind == BurstKind::V;
     if (!spec_.cap_en) {
       push.verdict = Verdict::Accept;  // capture off: nothing is stored, nothing overflows
-    } else if (push.occ_high < kFifoDepth) {
+    } else if (push.occ_high < kCapDepth) {
       push.verdict = Verdict::Accept;
-    } else if (push.occ_low >= kFifoDepth && !freeing_now) {
+    } else if (push.occ_low >= kCapDepth && !freeing_now) {
       push.verdict = Verdict::Drop;
     } else {
       push.verdict = Verdict::Either;
@@ -706,6 +753,7 @@ class Harness {
 
   enum class Verdict { Accept, Drop, Either };
   struct PendingPush {
+    long number = 0;  // 1 = the case's first push
     long cycle = 0;
     bool stored = true;
     long occ_high = 0;
@@ -728,6 +776,8 @@ class Harness {
   Sample push_sample_;
   uint64_t stat_rec_[kStatusWords] = {0, 0, 0, 0};
   long pushes_ = 0, accepted_ = 0, dropped_ = 0;
+  long fills_done_ = 0, fill_start_ = 0;
+  std::vector<long> overflow_pushes_;
   long next_u_ = 0, next_v_ = 0, freed_ = 0;
   long pending_v_beats_ = 0;
   long capture_b_outstanding_ = 0;
@@ -816,7 +866,38 @@ int main(int argc, char** argv) {
     spec.bus.w_ready_prob = 0.6;
     harness.run_case(spec);
   }
-  // Overflow: AW held, then W held, while pushes continue past 16 entries.
+  // The 17-entry store: with AW held (then W held) 17 pushes are kept, the 18th overflows; with
+  // 17 pushes and the hold released, nothing overflows and all 17 are written.
+  for (int variant = 0; variant < 2; ++variant) {
+    const char* held = variant == 0 ? "AW" : "W";
+    for (long samples : {17L, 18L}) {
+      CaseSpec spec = base_case(harness, std::to_string(samples) + " pushes with " + held + " held", samples);
+      spec.push_period = 8;
+      spec.hold_aw = variant == 0;
+      spec.hold_w = variant == 1;
+      spec.hold_pushes = samples;
+      spec.check_overflow_pushes = true;
+      if (samples == 18) spec.expect_overflow_pushes = {18};
+      harness.run_case(spec);
+    }
+  }
+  // Many fills of the ring, of 1 to 19 samples with a full one every third, so that the
+  // pointers wrap at every position of the 17 entries; the data is checked word for word.
+  {
+    CaseSpec spec = base_case(harness, "repeated fills of the 17-entry ring", 4096);
+    spec.push_period = kMinPushPeriod + 1;
+    spec.bus.w_ready_prob = 0.7;
+    spec.check_overflow_pushes = true;
+    long pushed = 0;
+    for (int fill = 0; fill < 90; ++fill) {
+      const long size = fill % 3 == 0 ? kCapDepth : harness.uniform(1, kCapDepth + 2);
+      spec.fill_sizes.push_back(size);
+      for (long push = kCapDepth + 1; push <= size; ++push) spec.expect_overflow_pushes.push_back(pushed + push);
+      pushed += size;
+    }
+    harness.run_case(spec);
+  }
+  // Overflow: AW held, then W held, while pushes continue past 17 entries.
   for (int variant = 0; variant < 2; ++variant) {
     CaseSpec spec = base_case(harness, variant == 0 ? "overflow with AW held" : "overflow with W held", 24);
     spec.push_period = 8;
@@ -922,6 +1003,14 @@ int main(int argc, char** argv) {
               harness.samples_written_, harness.overflows_, harness.ambiguous_pushes_, harness.wr_errors_,
               harness.status_writes_, harness.status_bursts_, harness.status_errors_, harness.aborts_,
               harness.bursts_done_after_abort_, harness.resets_);
+  std::printf("MEASURED capture%s_store_depth=%ld full_fills=%ld ring_wraps=%ld capped_bursts=%ld (bursts of "
+              "min(BURST_LEN, 8) = %d beats)\n",
+              suffix.c_str(), kCapDepth, harness.full_fills_, harness.samples_written_ / kCapDepth,
+              harness.capped_bursts_, kCapBurst);
+  checker.expect(harness.full_fills_ >= 30, "the ring was filled to 17 entries at least 30 times (%ld)",
+                 harness.full_fills_);
+  checker.expect(kCapBurst == kBurstLen || harness.capped_bursts_ > 0,
+                 "with BURST_LEN above 8 some burst was cut to 8 beats with more samples waiting");
   checker.expect(harness.full_bursts_ > 0 && harness.single_bursts_ > 0 && harness.page_cut_bursts_ > 0 &&
                      harness.overflows_ >= 8 && harness.wr_errors_ > 0 && harness.status_writes_ > 50 &&
                      harness.status_errors_ > 0 && harness.resets_ > 5 && harness.aborts_completed_ > 4 &&

@@ -1,7 +1,8 @@
-// Unit test of kudu_interlock against kudu_il::Interlock, cycle for cycle:
-// each cause, limits exactly at and one below, run lengths N-1 and N, clears
-// while the condition holds and after it has gone, restarts, close spacing, a
-// settings swap at the boundary, reset in operation, seeded random traffic.
+// Unit test of kudu_interlock against kudu_il::Interlock, cycle for cycle: a reset
+// across one clock edge from random initial state, each cause, limits exactly at and
+// one below, run lengths N-1 and N, clears while the condition holds and after it has
+// gone, restarts, close spacing, a settings swap at the boundary, reset in operation,
+// seeded random traffic.
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
@@ -217,6 +218,40 @@ void begin(Bench& bench, kudu_unit::Checker& checker, const char* name, const Cf
   bench.idle(3);
   checker.expect(bench.model_out().active == cfg, "configuration active after the boundary");
   checker.expect(!bench.model_out().trip, "no trip at the start");
+}
+
+// The first thing the model ever sees: from its random power-up state (+verilator+rand+reset+2),
+// rst_ni low across exactly one clock edge, then idle clocks with no monitor sample. No
+// assertion may fire (the reset is legal at any width), the outputs follow the model, and
+// a normal field trip afterwards still matches it.
+void case_one_edge_reset(Bench& bench, kudu_unit::Checker& checker, VerilatedContext* ctx) {
+  checker.set_context("one-edge reset from random state");
+  const uint64_t errors_before = ctx->errorCount();
+  bench.reset(1);
+  bench.idle(40);
+  checker.expect(ctx->errorCount() == errors_before,
+                 "%llu RTL assertion failures after a reset across one clock edge (messages above)",
+                 static_cast<unsigned long long>(ctx->errorCount() - errors_before));
+  checker.expect(!bench.model_out().trip && bench.model_out().count == 0, "no trip and no count after the reset");
+  // A normal trip after it: field above the limit for the run length, against the model.
+  checker.set_context("trip after the one-edge reset");
+  const uint64_t errors_after_reset = ctx->errorCount();
+  const int32_t amp = 75000;
+  Cfg cfg = quiet_cfg();
+  cfg.field_en = true;
+  cfg.field_lim_sq = static_cast<uint64_t>(amp) * amp;
+  cfg.field_count = 2;
+  bench.set_cfg(cfg);
+  bench.boundary();
+  bench.idle(3);
+  bench.sample(amp, 0, 0, 0, 1, kGap);
+  checker.expect(!bench.model_out().trip, "one sample at the limit does not trip a run of 2");
+  bench.sample(0, amp, 0, 0, 1, kGap);
+  checker.expect(bench.model_out().trip && bench.model_out().cause == kudu_il::kCauseField &&
+                     bench.model_out().index == 1 && bench.model_out().count == 1,
+                 "the second sample at the limit trips with cause field, index 1, count 1");
+  checker.expect(ctx->errorCount() == errors_after_reset, "%llu RTL assertion failures during the trip",
+                 static_cast<unsigned long long>(ctx->errorCount() - errors_after_reset));
 }
 
 // Field limit: exactly at the limit hits, one below does not; runs of N-1 and N.
@@ -585,9 +620,11 @@ int main(int argc, char** argv) {
   kudu_cov::arm(ctx.get());
   kudu_unit::Checker checker("unit_interlock");
   checker.set_kind_cap(4);
-  const uint64_t seed = kudu_unit::plusarg_u64(ctx.get(), "+seed", 43);
+  const uint64_t seed = kudu_unit::plusarg_u64(ctx.get(), "seed", 43);
   Bench bench(ctx.get(), checker, seed);
 
+  // First: it needs the model's power-up state.
+  case_one_edge_reset(bench, checker, ctx.get());
   case_field(bench, checker);
   case_drive(bench, checker);
   case_decay(bench, checker);

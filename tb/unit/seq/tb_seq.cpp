@@ -33,6 +33,10 @@ constexpr long kFetchStartWindow = 4;         // trigger edge to fetch_start_o
 constexpr long kStartWindow = 4;              // fetch_done_i to pf_start_o
 constexpr long kForceZeroLatency = 2;         // cause seen to force_zero_o (spec 8.1)
 constexpr long kResetCycles = 3;
+// A trigger held across a reset stays high this long after the release, then low this long
+// before the next scenario's edge (spec 8.1: a level high at the release is no edge).
+constexpr long kTrigHeldAfterRelease = 3 * kDiv;
+constexpr long kTrigLowBeforeEdge = 12;
 constexpr uint32_t kSat16 = 0xFFFF;
 constexpr int kPrimedEntries = 17;  // the staging register and the 16-entry FIFO
 constexpr int kEmuLatencyMax = 64;  // DAC update to the emulator's result (monitor idle)
@@ -132,6 +136,9 @@ struct Scenario {
   bool trig_flood = false, hold_trigger = false;
   bool cfg_churn = false, ack_storm = false, stat_err = false;
   long reset_after = -1;  // cycles after the trigger edge; -1: no reset
+  // The held trigger stays high through the reset (at reset_after, or once the pulse has
+  // completed when reset_after is -1) and after the release.
+  bool trig_across_reset = false;
   double sat_prob = 0.3;
   double emu_flag_prob = 0.2;  // chance a pulse sample's emulator result clipped
   bool slow_monitor = false;   // the monitor's last result comes long after the last update
@@ -232,7 +239,7 @@ class Bench {
   void end_pulse(long at);
   void on_completion();
   void close_pulse();
-  void apply_reset();
+  void apply_reset(bool trigger_held = false);
   uint32_t expected_flags() const;
   Figures expected_figures() const;
 
@@ -260,6 +267,7 @@ class Bench {
   long post_reset_until_ = -1;
   Scenario cfg_now_;  // what cfg_i shows now
   long trig_hi_from_ = -1, trig_hi_to_ = -1;
+  long trig_hold_until_ = -1;  // trig_i high through a reset and after it, to this cycle
   std::deque<long> trig_edges_;
   std::vector<std::pair<long, long>> interlock_;
   std::vector<Strobe> strobes_;
@@ -299,6 +307,8 @@ class Bench {
   long force_zero_max_ = 0, fetch_start_max_ = 0, irq_after_ready_max_ = 0;
   int pulses_ = 0, done_pulses_ = 0, skipped_pulses_ = 0, aborted_pulses_ = 0, resets_ = 0;
   int stat_writes_ = 0, irqs_ = 0, emu_flag_records_ = 0, mon_waits_ = 0;
+  int trig_held_resets_planned_ = 0, trig_held_resets_ = 0;
+  uint32_t trig_held_reset_phases_ = 0;  // the phases those resets fell in, one bit each
   long ign_max_ = 0;
   int after_last_load_planned_ = 0, after_last_load_checked_ = 0;
   long delays_loaded_[16] = {};
@@ -657,12 +667,21 @@ void Bench::close_pulse() {
   pl.live = false;
   last_close_ = cyc_;
   if (trig_hi_to_ > cyc_) trig_hi_to_ = cyc_ + rnd(1, 20);  // release a held trigger
+  // After the pulse, in idle: a reset with the trigger still high.
+  if (pl.sc.trig_across_reset && pl.sc.reset_after < 0) apply_reset(true);
 }
 
-void Bench::apply_reset() {
+void Bench::apply_reset(bool trigger_held) {
   ++resets_;
   reset_until_ = cyc_ + kResetCycles;
   post_reset_until_ = reset_until_ + 40;
+  if (trigger_held) {
+    // The block must stay idle while the level holds, and after it falls until a new edge.
+    ++trig_held_resets_;
+    trig_held_reset_phases_ |= 1u << (dut_->phase_o & 15);
+    trig_hold_until_ = reset_until_ + kTrigHeldAfterRelease;
+    post_reset_until_ = trig_hold_until_ + kTrigLowBeforeEdge;
+  }
   pulse_.live = false;
   role_ = RoleContext();
   pulse_count_ = 0;
@@ -770,7 +789,7 @@ void Bench::drive() {
   d->cfg_adc_delay_i = cfg_now_.adc_delay;
 
   // Trigger: the main edge (maybe held) and single-cycle edges while busy.
-  bool trig = !in_reset && c >= trig_hi_from_ && c <= trig_hi_to_;
+  bool trig = (!in_reset && c >= trig_hi_from_ && c <= trig_hi_to_) || c <= trig_hold_until_;
   while (!trig_edges_.empty() && trig_edges_.front() < c) trig_edges_.pop_front();
   if (!trig_edges_.empty() && trig_edges_.front() == c) trig = true;
   d->trig_i = trig;
@@ -995,6 +1014,8 @@ void Bench::check_outputs() {
               !d->pop_o,
           "strobe after reset");
     check(d->adc_delay_o == 0, "adc_delay_o %u after reset, expected 0", d->adc_delay_o);
+    check(d->st_pulse_count_o == 0, "status_o pulse_count %u after reset, expected 0 (no pulse since)",
+          d->st_pulse_count_o);
   }
 
   // phase and busy agree.
@@ -1293,7 +1314,8 @@ void Bench::cycle() {
   dut_->eval();
   check_outputs();
   clock_edge();
-  if (pulse_.live && pulse_.sc.reset_after >= 0 && cyc_ == pulse_.trig_at + pulse_.sc.reset_after) apply_reset();
+  if (pulse_.live && pulse_.sc.reset_after >= 0 && cyc_ == pulse_.trig_at + pulse_.sc.reset_after)
+    apply_reset(pulse_.sc.trig_across_reset);
 }
 
 // ---------------------------------------------------------------------------
@@ -1531,6 +1553,23 @@ std::vector<Scenario> Bench::directed() {
     list.push_back(sc);
     list.push_back(base("after_reset"));
   }
+  // A trigger held high across a reset is no edge (spec 8.1): in fetch, wait-start, fill,
+  // flattop, decay and after the pulse (idle), trig_i stays high through the reset and three
+  // sample periods after the release. The block stays idle, pulse_count 0, until trig_i falls
+  // and rises again; that edge starts a pulse counted 1.
+  for (long after : {2L, 300L, 700L, 1100L, 1500L, -1L}) {
+    Scenario sc = base("trigger_high_at_reset_release");
+    sc.start_delay = 4;
+    sc.fetch_lat = 100;
+    sc.hold_trigger = true;
+    sc.trig_across_reset = true;
+    sc.reset_after = after;
+    sc.desc.decay = 4;  // decay long enough for the reset at 1500 to fall in it
+    sc.adc_delay = 6;
+    list.push_back(sc);
+    list.push_back(base("after_reset"));
+    ++trig_held_resets_planned_;
+  }
   return list;
 }
 
@@ -1628,7 +1667,17 @@ int Bench::run() {
   std::printf("MEASURED seq_abort_index_checks %ld, last marks %ld, next_slope checks %ld\n", abort_index_checks_,
               last_marks_, next_slope_checks_);
   std::printf("MEASURED seq_adc_delay_15_shown_as_14=%ld shown_as_15=%ld\n", adc_clamped_, adc_passed_15_);
+  std::printf("MEASURED seq_resets_with_trigger_held_high %d of %d planned\n", trig_held_resets_,
+              trig_held_resets_planned_);
   check(next == plan.size(), "every scenario ran (%zu of %zu)", next, plan.size());
+  check(trig_held_resets_planned_ > 0 && trig_held_resets_ == trig_held_resets_planned_,
+        "every reset with the trigger held high ran (%d of %d)", trig_held_resets_, trig_held_resets_planned_);
+  const uint32_t held_phases = (1u << PhIdle) | (1u << PhFetch) | (1u << PhWaitStart) | (1u << PhFill) |
+                               (1u << PhFlattop) | (1u << PhDecay);
+  check(trig_held_reset_phases_ == held_phases,
+        "resets with the trigger held high fell in idle, fetch, wait-start, fill, flattop and decay (phase mask "
+        "0x%03x, expected 0x%03x)",
+        trig_held_reset_phases_, held_phases);
   check(checker_.checks() > 100000, "more than 100000 checks (%ld)", checker_.checks());
   check(after_last_load_planned_ > 0 && after_last_load_checked_ == after_last_load_planned_,
         "every abort after the last DAC load checked (%d of %d)", after_last_load_checked_, after_last_load_planned_);
