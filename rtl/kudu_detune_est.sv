@@ -596,10 +596,24 @@ module kudu_detune_est
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Edges since the reset released, up to the longest delay checked: no check
+  // below compares with, or waits across, a cycle before a reset, however short.
+  localparam int unsigned SolveDelay = DoneLatency - EstLatency;
+  localparam int unsigned AgeMax = (SolveDelay > EstLatency) ? SolveDelay : EstLatency;
+  localparam int unsigned AgeW = $clog2(AgeMax + 1);
+  localparam logic [AgeW-1:0] AgeFull = AgeW'(AgeMax);
+  logic [AgeW-1:0] reset_age_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_age_q <= '0;
+    end else if (reset_age_q != AgeFull) begin
+      reset_age_q <= reset_age_q + AgeW'(1);
+    end
+  end
   // The active set changes only at the boundary strobe or in the first cycle
   // after reset.
   a_active_at_boundary :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (reset_age_q != '0) && !$stable(
       cfg_active_q
   ) |-> $past(
       boundary_i
@@ -608,13 +622,16 @@ module kudu_detune_est
   ));
   // The record changes only with done_o.
   a_record_with_done :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(result_q) |-> done_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (reset_age_q != '0) && !$stable(
+      result_q
+  ) |-> done_q);
   // Fixed latencies.
   a_est_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> ##EstLatency est_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    accept |-> ##EstLatency (est_valid_q || (reset_age_q < AgeW'(EstLatency))));
   a_done_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    solve_start |-> ##(DoneLatency - EstLatency) done_q);
+    solve_start |-> ##SolveDelay (done_q || (reset_age_q < AgeW'(SolveDelay))));
   // One sample in flight: a sample is accepted only when the last one is over.
   a_one_in_flight :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> (stage_q == '0));

@@ -156,11 +156,26 @@ module kudu_detune_est_cordic
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (run_q && (phase_q == PhaseAdd)) |->
       ((x_exact[CordW] == x_exact[CordW-1]) && (y_exact[CordW] == y_exact[CordW-1])));
+  // Edges since the reset released, up to the run's length: a run that a
+  // reset cuts off, however short the reset, is not due to finish.
+  localparam int unsigned RunDelay = 2 * CordSteps + 1;
+  localparam int unsigned AgeW = $clog2(RunDelay + 1);
+  localparam logic [AgeW-1:0] AgeFull = AgeW'(RunDelay);
+  logic [AgeW-1:0] reset_age_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_age_q <= '0;
+    end else if (reset_age_q != AgeFull) begin
+      reset_age_q <= reset_age_q + AgeW'(1);
+    end
+  end
   // Fixed latency: done 73 cycles after the start.
   a_done_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> ##73 done_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    start_i |-> ##RunDelay (done_o || (reset_age_q != AgeFull)));
   a_done_single :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |=> !done_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_o |=> (reset_age_q == '0) || !done_o);
 `endif
 
 endmodule

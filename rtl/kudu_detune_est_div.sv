@@ -203,9 +203,25 @@ module kudu_detune_est_div #(
   a_rem_below_den :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ((state_q == StCmpHigh) && (mode_q == ModeStep)) |-> (rem_next < RemW'(den_q)));
+  // Edges since the reset released, up to the shortest division. A reset
+  // inside a division's window, however short, puts some point of the window
+  // within DoneMin edges of its release; that point ends the wait, as the
+  // division it cut off is not due to finish.
+  localparam int unsigned DoneMin = 4;
+  localparam int unsigned DoneMax = 70;
+  localparam int unsigned AgeW = $clog2(DoneMin + 1);
+  localparam logic [AgeW-1:0] AgeFull = AgeW'(DoneMin);
+  logic [AgeW-1:0] reset_age_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_age_q <= '0;
+    end else if (reset_age_q != AgeFull) begin
+      reset_age_q <= reset_age_q + AgeW'(1);
+    end
+  end
   a_done_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (start_i && (state_q == StIdle)) |-> ##[4:70] done_o);
+    (start_i && (state_q == StIdle)) |-> ##[DoneMin:DoneMax] (done_o || (reset_age_q != AgeFull)));
 `endif
 
   if (NUM_W < QUO_W + 2 || DEN_W + 2 > NUM_W) begin : g_bad_params

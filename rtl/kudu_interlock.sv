@@ -204,10 +204,22 @@ module kudu_interlock
   end
 
 `ifndef SYNTHESIS
+  // Edges since the reset released, up to TripLatency: no check below compares
+  // with a cycle before a reset, however short.
+  localparam int unsigned AgeW = $clog2(TripLatency + 1);
+  localparam logic [AgeW-1:0] AgeFull = AgeW'(TripLatency);
+  logic [AgeW-1:0] reset_age_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_age_q <= '0;
+    end else if (reset_age_q != AgeFull) begin
+      reset_age_q <= reset_age_q + AgeW'(1);
+    end
+  end
   // The active set changes only at the boundary strobe or in the first cycle
   // after reset.
   a_active_at_boundary :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (reset_age_q != '0) && !$stable(
       cfg_active_q
   ) |-> $past(
       boundary_i
@@ -218,11 +230,12 @@ module kudu_interlock
   a_boundary_between_samples :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     boundary_i |-> !mon_valid_i && !valid_q[0] && !valid_q[1] && !valid_q[2]);
-  // The trip rises exactly TripLatency cycles after a sample's valid.
+  // The trip rises exactly TripLatency cycles after a sample's valid; the reset
+  // clears the sample pipeline and the latch, so none rises in the first edges.
   a_trip_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (reset_age_q != '0) && $rose(
       trip_o
-  ) |-> $past(
+  ) |-> (reset_age_q == AgeFull) && $past(
       mon_valid_i, TripLatency
   ));
   a_monitor_known :

@@ -76,10 +76,22 @@ module kudu_interlock_ratio #(
   end
 
 `ifndef SYNTHESIS
+  // The multipliers are unreset: their products hold power-up values until
+  // both stages have taken operands, two edges after the reset released. A
+  // reset that holds a single edge, or none, does not flush them.
+  localparam int unsigned MulLatency = 2;
+  logic [MulLatency-1:0] products_valid_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      products_valid_q <= '0;
+    end else begin
+      products_valid_q <= {products_valid_q[MulLatency-2:0], 1'b1};
+    end
+  end
   // Operands are below 2^HalfW, so neither product reaches the top bits.
   a_products_fit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    prod_hi[ProdW-1:MAG_W] == '0 && prod_lo[ProdW-1:MAG_W] == '0);
+    products_valid_q[MulLatency-1] |-> prod_hi[ProdW-1:MAG_W] == '0 && prod_lo[ProdW-1:MAG_W] == '0);
 `endif
 
 endmodule

@@ -189,6 +189,15 @@ module kudu_interlock_trip
   assign gone_o  = trip_q && gone;
 
 `ifndef SYNTHESIS
+  // One edge out of reset: no check below waits across a reset, however short.
+  logic past_valid_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_valid_q <= 1'b0;
+    end else begin
+      past_valid_q <= 1'b1;
+    end
+  end
   // The record is valid exactly while tripped.
   a_cause_with_trip :
   assert property (@(posedge clk_i) disable iff (!rst_ni) trip_q == (cause_q != CauseNone));
@@ -197,7 +206,8 @@ module kudu_interlock_trip
     cause_q inside {CauseNone, CauseField, CauseDrive, CauseDecay, CauseFall});
   // A trip ends only by a clear with the condition gone.
   a_release_needs_clear_gone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) trip_q |=> trip_q || ($past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    trip_q |=> !past_valid_q || trip_q || ($past(
       clear_i
   ) && $past(
       gone
@@ -205,11 +215,11 @@ module kudu_interlock_trip
   // The record holds while tripped unless a clear re-trips it.
   a_record_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    trip_q && !release_trip |=> trip_q && $stable(
+    trip_q && !release_trip |=> !past_valid_q || (trip_q && $stable(
       cause_q
   ) && $stable(
       index_q
-  ));
+  )));
   a_set_has_cause :
   assert property (@(posedge clk_i) disable iff (!rst_ni) set |-> set_cause != CauseNone);
   a_inputs_known :

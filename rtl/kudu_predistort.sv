@@ -192,6 +192,18 @@ module kudu_predistort
   end
 
 `ifndef SYNTHESIS
+  // Edges since the reset released, up to Latency: no check below compares
+  // with, or waits across, a cycle before a reset, however short.
+  localparam int unsigned AgeW = $clog2(Latency + 1);
+  localparam logic [AgeW-1:0] AgeFull = AgeW'(Latency);
+  logic [AgeW-1:0] reset_age_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_age_q <= '0;
+    end else if (reset_age_q != AgeFull) begin
+      reset_age_q <= reset_age_q + AgeW'(1);
+    end
+  end
   a_input_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> !$isunknown(
       {in_i_i, in_q_i}
@@ -201,7 +213,8 @@ module kudu_predistort
       {in_valid_i, boundary_i, tab_wr_valid_i, tab_commit_i}
   ));
   a_fixed_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> ##Latency out_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_valid_i |-> ##Latency (out_valid_o || (reset_age_q != AgeFull)));
   // Every output strobe has its input strobe Latency cycles before, and only one.
   logic [Latency-1:0] strobe_history_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -214,13 +227,16 @@ module kudu_predistort
   a_no_spurious_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o == strobe_history_q[Latency-1]);
   a_read_cycle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> ##ReadCycle mag_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_valid_i |-> ##ReadCycle (mag_valid || (reset_age_q < AgeW'(ReadCycle))));
   // Drive off at the pins is drive off at the modulator two cycles later.
   a_zero_follows_input :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    in_i_i == '0 && in_q_i == '0 |-> ##2 out_i_o == '0 && out_q_o == '0);
+    in_i_i == '0 && in_q_i == '0 |-> ##2
+      ((out_i_o == '0 && out_q_o == '0) || (reset_age_q < AgeW'(2))));
   a_bank_changes_at_boundary :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) active_bank_o != $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (reset_age_q != '0) && active_bank_o != $past(
       active_bank_o
   ) |-> $past(
       boundary_i

@@ -189,11 +189,21 @@ module kudu_predistort_apply
   a_bypass_identity :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     bypass_check_q |-> out_re_q == bypass_expect_re_q && out_im_q == bypass_expect_im_q && !sat_q);
+  // One edge out of reset: no check below waits across a reset, however short.
+  logic past_valid_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_valid_q <= 1'b0;
+    end else begin
+      past_valid_q <= 1'b1;
+    end
+  end
   a_zero_follow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) zero_i |=> out_re_q == '0 && out_im_q == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    zero_i |=> !past_valid_q || (out_re_q == '0 && out_im_q == '0));
   a_count_saturates :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !boundary_i && sat_count_q == CountMax |=> sat_count_q == CountMax);
+    !boundary_i && sat_count_q == CountMax |=> !past_valid_q || sat_count_q == CountMax);
   a_sticky_with_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sat_count_q != '0 |-> sat_sticky_q);
 `endif

@@ -52,29 +52,40 @@ module kudu_predistort_bank
   assign active_cfg_o   = active_cfg_q;
 
 `ifndef SYNTHESIS
+  // One edge out of reset: no check below compares with, or waits across, a
+  // cycle before a reset, however short.
+  logic past_valid_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_valid_q <= 1'b0;
+    end else begin
+      past_valid_q <= 1'b1;
+    end
+  end
   a_bank_changes_at_boundary :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) active_bank_q != $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid_q && active_bank_q != $past(
       active_bank_q
   ) |-> $past(
       boundary_i && swap_wanted
   ));
   a_cfg_changes_at_boundary :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) active_cfg_q != $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid_q && active_cfg_q != $past(
       active_cfg_q
   ) |-> $past(
       boundary_i
   ));
   a_swap_taken :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid_q && $past(
       boundary_i && swap_wanted
   ) |-> active_bank_q != $past(
       active_bank_q
   ) && table_valid_q);
   a_commit_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    commit_i && !boundary_i |=> swap_pending_q);
+    commit_i && !boundary_i |=> !past_valid_q || swap_pending_q);
   a_table_valid_stays :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) table_valid_q |=> table_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    table_valid_q |=> !past_valid_q || table_valid_q);
   a_inputs_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({boundary_i, commit_i}));
 `endif

@@ -115,14 +115,29 @@ module kudu_predistort_interp
 `ifndef SYNTHESIS
   logic interp_valid;
   assign interp_valid = valid_pipe_q[MulLatency-1];
+  // Edges since the reset released, up to InterpLatency: no check below
+  // compares with, or waits across, a cycle before a reset, however short.
+  localparam int unsigned AgeW = $clog2(InterpLatency + 1);
+  localparam logic [AgeW-1:0] AgeFull = AgeW'(InterpLatency);
+  logic [AgeW-1:0] reset_age_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_age_q <= '0;
+    end else if (reset_age_q != AgeFull) begin
+      reset_age_q <= reset_age_q + AgeW'(1);
+    end
+  end
   a_input_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> !$isunknown(
       {base_re_i, base_im_i, delta_re_i, delta_im_i, frac_i, bypass_i}
   ));
   a_fixed_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##InterpLatency valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_i |-> ##InterpLatency (valid_o || (reset_age_q != AgeFull)));
+  // The reset clears the valid pipeline, so no result is due in the first edges.
   a_no_spurious_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_o |-> (reset_age_q == AgeFull) && $past(
       valid_i, InterpLatency
   ));
   // A convex combination of two entries fits the entry width.

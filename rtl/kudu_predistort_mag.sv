@@ -63,12 +63,29 @@ module kudu_predistort_mag #(
   end
 
 `ifndef SYNTHESIS
+  // Edges since the reset released, up to MulLatency: no check below compares
+  // with, or waits across, a cycle before a reset, however short.
+  localparam int unsigned AgeW = $clog2(MulLatency + 1);
+  localparam logic [AgeW-1:0] AgeFull = AgeW'(MulLatency);
+  logic [AgeW-1:0] reset_age_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_age_q <= '0;
+    end else if (reset_age_q != AgeFull) begin
+      reset_age_q <= reset_age_q + AgeW'(1);
+    end
+  end
   a_input_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> !$isunknown({re_i, im_i}));
   a_fixed_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##MulLatency valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_i |-> ##MulLatency (valid_o || (reset_age_q != AgeFull)));
+  // The reset clears the valid pipeline, so no square is due in the first edges.
   a_no_spurious_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> $past(valid_i, MulLatency));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_o |-> (reset_age_q == AgeFull) && $past(
+      valid_i, MulLatency
+  ));
   a_squares_not_negative :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> !sq_re[ProdW-1] && !sq_im[ProdW-1]);
 `endif

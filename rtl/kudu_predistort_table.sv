@@ -217,6 +217,19 @@ module kudu_predistort_table
   end
 
 `ifndef SYNTHESIS
+  // Edges since the reset released, up to the read delay: no check below
+  // compares with, or waits across, a cycle before a reset, however short.
+  localparam int unsigned ReadDelay = 2;
+  localparam int unsigned AgeW = $clog2(ReadDelay + 1);
+  localparam logic [AgeW-1:0] AgeFull = AgeW'(ReadDelay);
+  logic [AgeW-1:0] reset_age_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_age_q <= '0;
+    end else if (reset_age_q != AgeFull) begin
+      reset_age_q <= reset_age_q + AgeW'(1);
+    end
+  end
   a_read_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> !$isunknown(
       {sq_sum_i, active_bank_i, bypass_i}
@@ -226,9 +239,14 @@ module kudu_predistort_table
       {wr_addr_i, wr_data_i}
   ));
   a_fixed_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> ##2 valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_valid_i |-> ##ReadDelay (valid_o || (reset_age_q != AgeFull)));
+  // The reset clears the valid pipeline, so no entry is due in the first edges.
   a_no_spurious_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> $past(rd_valid_i, 2));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_o |-> (reset_age_q == AgeFull) && $past(
+      rd_valid_i, ReadDelay
+  ));
   a_clamp_no_fraction :
   assert property (@(posedge clk_i) disable iff (!rst_ni) clamp |-> frac == '0 && idx == LastIdx);
 `endif

@@ -139,6 +139,18 @@ module kudu_vsum
   end
 
 `ifndef SYNTHESIS
+  // Edges since the reset released, up to Latency: a sample a reset cuts off,
+  // however short the reset, is not due at the output.
+  localparam int unsigned AgeW = $clog2(Latency + 1);
+  localparam logic [AgeW-1:0] AgeFull = AgeW'(Latency);
+  logic [AgeW-1:0] reset_age_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_age_q <= '0;
+    end else if (reset_age_q != AgeFull) begin
+      reset_age_q <= reset_age_q + AgeW'(1);
+    end
+  end
   a_data_known_at_strobe :
   assert property (@(posedge clk_i) disable iff (!rst_ni) strobe_i |-> !$isunknown(ch_data_i));
   // Every detector and lane runs in lock step, so one valid stands for all.
@@ -147,7 +159,8 @@ module kudu_vsum
   a_lanes_in_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lane_valid == '0 || lane_valid == '1);
   a_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) strobe_i |-> ##Latency mon_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    strobe_i |-> ##Latency (mon_valid_o || (reset_age_q != AgeFull)));
   a_if_valid_is_mon_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) if_valid_o == mon_valid_o);
 `endif

@@ -78,6 +78,16 @@ module kudu_vsum_ctrl
       since_strobe_q <= since_strobe_q + GapW'(1);
     end
   end
+  // One edge out of reset: no check below compares with, or waits across, a
+  // cycle before a reset, however short.
+  logic past_valid_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_valid_q <= 1'b0;
+    end else begin
+      past_valid_q <= 1'b1;
+    end
+  end
   a_strobe_gap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     strobe_i |-> since_strobe_q == GapW'(MinStrobeGap));
@@ -85,15 +95,18 @@ module kudu_vsum_ctrl
   assert property (@(posedge clk_i) disable iff (!rst_ni) boundary_i |-> !$isunknown(cfg_i));
   // The active set changes only in the cycle after a boundary, and then to the shadow set.
   a_active_only_at_boundary :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) active_q != $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid_q && active_q != $past(
       active_q
   ) |-> $past(
       boundary_i
   ));
   a_active_takes_shadow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) boundary_i |=> active_q == $past(cfg_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    boundary_i |=> !past_valid_q || active_q == $past(
+      cfg_i
+  ));
   a_phase_only_at_strobe :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) phase_q != $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid_q && phase_q != $past(
       phase_q
   ) |-> $past(
       strobe_i

@@ -140,6 +140,19 @@ module kudu_vsum_lane
   end
 
 `ifndef SYNTHESIS
+  // Edges since the reset released, up to the load-to-sum delay: an issue or a
+  // sum that a reset cuts off, however short the reset, is not due.
+  localparam int unsigned SumDelay = LaneCh + CmulLatency + 1;
+  localparam int unsigned AgeW = $clog2(SumDelay + 1);
+  localparam logic [AgeW-1:0] AgeFull = AgeW'(SumDelay);
+  logic [AgeW-1:0] reset_age_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_age_q <= '0;
+    end else if (reset_age_q != AgeFull) begin
+      reset_age_q <= reset_age_q + AgeW'(1);
+    end
+  end
   a_load_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |-> !issue);
   a_load_known :
@@ -150,12 +163,16 @@ module kudu_vsum_lane
   assert property (@(posedge clk_i) disable iff (!rst_ni) prod_first |-> prod_valid);
   a_last_with_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) prod_last |-> prod_valid);
-  // Four issues in a row after each load, then the lane sum one cycle after the last product.
-  a_issue_run :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |=> issue [* LaneCh] ##1 !issue);
+  // Four issues in a row after each load, then none, one offset per check;
+  // then the lane sum one cycle after the last product.
+  for (genvar offset = 1; offset <= LaneCh + 1; offset++) begin : g_issue_run
+    a_issue_run :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_i |-> ##offset ((issue == (offset <= LaneCh)) || (reset_age_q < AgeW'(offset))));
+  end
   a_sum_after_load :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    load_i |-> ##(LaneCh + CmulLatency + 1) valid_o);
+    load_i |-> ##SumDelay (valid_o || (reset_age_q != AgeFull)));
 `endif
 
 endmodule

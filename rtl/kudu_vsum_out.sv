@@ -183,10 +183,28 @@ module kudu_vsum_out
   assign sat_count_o = sat_count_q;
 
 `ifndef SYNTHESIS
+  // Edges since the reset released, up to the pipeline depth: no check below
+  // compares with, or waits across, a cycle before a reset, however short.
+  localparam int unsigned OutDelay = 3;
+  localparam int unsigned AgeW = $clog2(OutDelay + 1);
+  localparam logic [AgeW-1:0] AgeFull = AgeW'(OutDelay);
+  logic [AgeW-1:0] reset_age_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_age_q <= '0;
+    end else if (reset_age_q != AgeFull) begin
+      reset_age_q <= reset_age_q + AgeW'(1);
+    end
+  end
   a_valid_pipeline :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##3 mon_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_i |-> ##OutDelay (mon_valid_o || (reset_age_q != AgeFull)));
+  // The reset clears the valid pipeline, so no output is due in the first edges.
   a_no_spurious_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mon_valid_o |-> $past(valid_i, 3));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mon_valid_o |-> (reset_age_q == AgeFull) && $past(
+      valid_i, OutDelay
+  ));
   a_sum_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sum_valid_q |-> !$isunknown(
       {sum_i_q, sum_q_q, sum_sat_q}
@@ -194,17 +212,20 @@ module kudu_vsum_out
   // A negated output never shows the most negative code.
   a_negation_saturates :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sum_valid_q && (phase_i == PhaseNegSin || phase_i == PhaseNegCos) |=> if_o != MinVal);
+    sum_valid_q && (phase_i == PhaseNegSin || phase_i == PhaseNegCos) |=>
+      (reset_age_q == '0) || (if_o != MinVal));
   a_count_implies_flag :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sat_count_o != '0 |-> sat_o);
   a_count_never_wraps :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (reset_age_q != '0) && $past(
       sat_count_o
   ) == CountMax && !$past(
       sat_clear_i
   ) |-> sat_count_o == CountMax);
   a_outputs_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !mon_valid_o |-> $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (reset_age_q != '0) && !mon_valid_o |->
+      $stable(
       {if_o, mon_sum_i_o, mon_sum_q_o, mon_ch_i_o, mon_ch_q_o}
   ));
 `endif

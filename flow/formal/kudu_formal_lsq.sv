@@ -82,10 +82,26 @@ module kudu_formal_lsq #(
 
 `ifndef FORMAL
   // The same properties as concurrent SVA, for a Verilator run of this wrapper.
+  // They look one cycle back only from the second edge after a reset, so a
+  // value from before a reset, however short, is never compared.
+  logic past_valid_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_valid_q <= 1'b0;
+    end else begin
+      past_valid_q <= 1'b1;
+    end
+  end
   a_record_only_with_done :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(record) |-> done);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid_q && !$stable(
+      record
+  ) |-> done);
   a_active_only_at_boundary :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(active) |-> $past(boundary_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid_q && !$stable(
+      active
+  ) |-> $past(
+      boundary_i
+  ));
 `endif
 
 endmodule

@@ -55,31 +55,42 @@ module kudu_predistort_tb
       .table_valid_o (table_valid_o)
   );
 
+  // Cleared by every reset, however short, and set by the first edge after it:
+  // a property whose history reaches back over a reset is not checked then.
+  logic past_valid_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_valid_q <= 1'b0;
+    end else begin
+      past_valid_q <= 1'b1;
+    end
+  end
+
   // The properties of the formal proof (flow/formal/predistort.sby), as concurrent SVA.
   p_bank_only_at_boundary :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) active_bank_o != $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid_q && active_bank_o != $past(
       active_bank_o
   ) |-> $past(
       boundary_i
   ));
   p_bank_only_when_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) active_bank_o != $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid_q && active_bank_o != $past(
       active_bank_o
   ) |-> $past(
       swap_pending_o || tab_commit_i
   ));
   p_pending_boundary_swaps :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    boundary_i && (swap_pending_o || tab_commit_i) |=> active_bank_o != $past(
+    boundary_i && (swap_pending_o || tab_commit_i) |=> !past_valid_q || (active_bank_o != $past(
       active_bank_o
-  ) && table_valid_o);
+  ) && table_valid_o));
   p_pending_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    swap_pending_o && !boundary_i |=> swap_pending_o);
+    swap_pending_o && !boundary_i |=> !past_valid_q || swap_pending_o);
   p_table_valid_stays :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) table_valid_o |=> table_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) table_valid_o |=> !past_valid_q || table_valid_o);
   p_table_valid_rises_at_swap :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) table_valid_o && !$past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid_q && table_valid_o && !$past(
       table_valid_o
   ) |-> $past(
       boundary_i
