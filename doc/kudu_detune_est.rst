@@ -118,7 +118,7 @@ port                dir  width           meaning
 ``cfg_active_o``    out  ``cfg_t``       the active configuration set
 ==================  ===  ==============  ==========================================================
 
-All inputs are synchronous to ``clk_i``. The monitor inputs are read only in
+All inputs but ``rst_ni``'s assertion are synchronous to ``clk_i``. The monitor inputs are read only in
 the cycle of ``mon_valid_i``; ``mon_u_*_o`` of ``kudu_llrf`` is not needed
 (decay has u = 0). Every output comes from a flop. The per-sample outputs hold
 between ``est_valid_o`` strobes.

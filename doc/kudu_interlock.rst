@@ -104,7 +104,7 @@ port              dir  width           meaning
 ``cfg_active_o``  out  ``cfg_t``       the active configuration set
 ================  ===  ==============  ==========================================================
 
-All inputs are synchronous to ``clk_i``. ``kudu_llrf``'s monitor outputs are
+All inputs but ``rst_ni``'s assertion are synchronous to ``clk_i``. ``kudu_llrf``'s monitor outputs are
 registered and hold between valids; this block reads them only in the cycle of
 ``mon_valid_i`` and may see anything in between. ``mon_last_o`` of
 ``kudu_llrf`` is not needed (``mon_first_i`` starts each pulse).

@@ -103,7 +103,7 @@ port                 dir  width               meaning
 ``active_o``         out  ``lsq_cfg_t``       the active set
 ===================  ===  ==================  ===========================================================
 
-All inputs are synchronous to ``clk_i`` and taken in the cycle of
+All inputs but ``rst_ni``'s assertion are synchronous to ``clk_i`` and taken in the cycle of
 ``mon_valid_i`` (the monitor outputs of ``kudu_llrf`` are registered and hold
 between valids). All outputs come from flops, reset to zero; ``record_o``
 changes only in the cycle ``done_o`` is high and holds until the next

@@ -97,7 +97,7 @@ port                    dir  width            meaning
 ``table_valid_o``       out  1                a bank has been swapped in since reset
 ======================  ===  ===============  ==============================================================
 
-All inputs are synchronous to ``clk_i`` (kudu_llrf drives them from flops).
+All inputs but ``rst_ni``'s assertion are synchronous to ``clk_i`` (kudu_llrf drives them from flops).
 All outputs come from flops. ``in_valid_i`` may come in any cycle, even
 every cycle: the pipeline is fully pipelined, one sample per cycle at most;
 behind kudu_llrf it comes once per ``SAMPLE_DIV`` cycles.

@@ -107,7 +107,7 @@ port                dir  width            meaning
 ``active_o``        out  ``vsum_cfg_t``   the active set
 ==================  ===  ===============  ==============================================================
 
-All inputs are synchronous to ``clk_i`` (the converter interface retimes the
+All inputs but ``rst_ni``'s assertion are synchronous to ``clk_i`` (the converter interface retimes the
 ADC channels outside the block). All outputs come from flops, are reset to
 zero, and hold their value between updates. ``if_valid_o`` and
 ``mon_valid_o`` are the same strobe; ``if_o`` needs none, since ``kudu_llrf``

@@ -935,7 +935,9 @@ done            irq set on entry; status_o       next cycle: idle
 - ``interlock_i`` forces the drive to zero in every phase: the synchronized
   level seen in cycle c (p + 2 above) raises ``force_zero`` at c + 2, and the
   DAC is zero at c + 3, as in fetch … decay. Outside fetch … decay it sets no
-  flag and does not change the record; ``force_zero`` then holds until the
+  flag and does not change the record, except when it is seen in the same
+  cycle as the last push's overflow in the drain: that cycle's causes all set
+  their flags. ``force_zero`` then holds until the
   next pulse's active-set load. So the last drive of a pulse that ended on a
   fill or flattop sample does not hold through a trip.
 - Each DAC value holds for its sample period, as a sample-and-hold does. A
@@ -987,8 +989,8 @@ still updates ``status_o`` and still raises the interrupt. The capture
 overflow row holds for the last sample's push too, seen in the drain after the
 normal end (abort_index n_all); a BRESP error on a capture write answered
 there only adds wr_err (8.1). The interlock aborts and flags a pulse only in
-fetch … decay; in the other phases it forces the drive to zero and nothing
-else.
+fetch … decay (and in the cycle of the last push's overflow, with it); in
+the other phases it forces the drive to zero and nothing else.
 
 Abort index. The abort takes effect at once: every role bit but ``index``
 (``active``, ``first``, ``slope``, ``drive_en``, ``capture``, ``beam``) clears
@@ -1096,8 +1098,10 @@ With n_tab = fill_len + flat_len and n_all = n_tab + decay_len:
   stall that starts just after a tick, with that refill still in flight,
   still finds entries k+1 … k+16 landed, which covers 16 µs at SAMPLE_DIV =
   500 whatever its phase (``unit_prefetch_stall16``, ``top_stall``).
-- Capture FIFO. It holds 17 samples, each from its push until its v burst's
-  last W beat is accepted; a push that finds 17 held overflows. A write stall
+- Capture FIFO. It holds 17 samples, each from its push until the AXI master
+  takes its v burst's last W beat from the capture writer (into the master's
+  two-entry W stage, so up to two beats before that beat's handshake on the
+  bus); a push that finds 17 held overflows. A write stall
   that starts just after a push holds that sample before its AW can go out,
   so the 16 pushes of a 16 µs stall need room for 17. A burst's length is
   fixed when the writer starts it, right after the previous v burst; its AW
