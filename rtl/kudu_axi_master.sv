@@ -436,22 +436,33 @@ module kudu_axi_master #(
     return 32'(len) < 32'(kudu_pkg::page_beats_left(addr_word));
   endfunction
 
+  // One edge out of reset: a stalled beat before a reset, however short, may
+  // be dropped by it (AXI lets a reset clear VALID), so no |=> below spans one.
+  logic past_valid_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_valid_q <= 1'b0;
+    end else begin
+      past_valid_q <= 1'b1;
+    end
+  end
+
   // AXI: a valid request or data beat holds, unchanged, until its handshake.
   a_ar_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ar_valid_q && !axi_rsp_i.ar_ready |=> ar_valid_q && $stable(
+    ar_valid_q && !axi_rsp_i.ar_ready |=> !past_valid_q || (ar_valid_q && $stable(
       axi_req_o.ar
-  ));
+  )));
   a_aw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    aw_valid_q && !axi_rsp_i.aw_ready |=> aw_valid_q && $stable(
+    aw_valid_q && !axi_rsp_i.aw_ready |=> !past_valid_q || (aw_valid_q && $stable(
       axi_req_o.aw
-  ));
+  )));
   a_w_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    w_valid_q && !axi_rsp_i.w_ready |=> w_valid_q && $stable(
+    w_valid_q && !axi_rsp_i.w_ready |=> !past_valid_q || (w_valid_q && $stable(
       axi_req_o.w
-  ));
+  )));
   // Client rules: bursts at most BURST_LEN beats and never across 4 KB.
   // The descriptor is the one exception: always one 16-beat burst.
   a_pf_len :

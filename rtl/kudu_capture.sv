@@ -488,26 +488,41 @@ module kudu_capture #(
   a_pointers_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (32'(wr_ptr_q) < Depth) && (32'(head_ptr_q) < Depth));
+  // The store's depth is not a power of two, so some addresses name no word.
+  // The store has no reset to qualify a check of its own; the pointers are
+  // checked here, under this unit's reset.
+  a_beat_ptr_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(beat_ptr) < Depth);
   a_outstanding_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cap_outstanding_q <= OutW'(MaxOutstanding));
+  // One edge out of reset: a request or beat stalled before a reset, however
+  // short, is dropped by it, so no |=> below spans one.
+  logic past_valid_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_valid_q <= 1'b0;
+    end else begin
+      past_valid_q <= 1'b1;
+    end
+  end
   // A request holds until accepted; only an abort withdraws a capture request.
   a_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    req_valid_q && !wr_req_ready_i && !blocked |=>
-      req_valid_q && $stable(
+    req_valid_q && !wr_req_ready_i && !blocked |=> !past_valid_q ||
+      (req_valid_q && $stable(
       req_addr_q
   ) && $stable(
       req_len_q
-  ));
+  )));
   a_data_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wdata_valid_q && !wr_data_ready_i |=>
-      wdata_valid_q && $stable(
+    wdata_valid_q && !wr_data_ready_i |=> !past_valid_q ||
+      (wdata_valid_q && $stable(
       wdata_q
   ) && $stable(
       wlast_q
-  ));
+  )));
   a_req_len :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     req_valid_q |-> (state_q == WsReqStat) ? (32'(req_len_q) == StatusWords - 1) :
@@ -538,7 +553,7 @@ module kudu_capture #(
   // After an abort no capture burst is requested; the status write still is.
   a_no_burst_after_abort :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    aborted_q && !req_valid_q |=> !req_valid_q || (state_q == WsReqStat));
+    aborted_q && !req_valid_q |=> !past_valid_q || !req_valid_q || (state_q == WsReqStat));
 
   // Formal properties
   // Concurrent forms of the properties proved in flow/formal. The count bound

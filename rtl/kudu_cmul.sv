@@ -96,10 +96,27 @@ module kudu_cmul #(
   assign operands = {a_re_i, a_im_i, b_re_i, b_im_i};
   a_operands_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> !$isunknown(operands));
+  // Edges since the reset released, up to Latency: neither check below spans
+  // a reset, however short; the reset clears the valid pipeline, so no result
+  // is due in the first Latency edges.
+  localparam int unsigned AgeW = $clog2(Latency + 1);
+  localparam logic [AgeW-1:0] AgeFull = AgeW'(Latency);
+  logic [AgeW-1:0] reset_age_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_age_q <= '0;
+    end else if (reset_age_q != AgeFull) begin
+      reset_age_q <= reset_age_q + AgeW'(1);
+    end
+  end
   a_fixed_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##Latency valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_i |-> ##Latency (valid_o || (reset_age_q != AgeFull)));
   a_no_spurious_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> $past(valid_i, Latency));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_o |-> (reset_age_q == AgeFull) && $past(
+      valid_i, Latency
+  ));
 `endif
 
 endmodule

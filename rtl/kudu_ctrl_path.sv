@@ -472,13 +472,34 @@ module kudu_ctrl_path #(
   c_force_zero_at_load :
   cover property (@(posedge clk_i) disable iff (!rst_ni) force_zero_i && sched_q[StLoad] && role_i.drive_en);
 
-  // Latency invariant: every capture gives exactly one DAC update LCtrl cycles later.
+  // Edges since the reset released, up to LCtrl: no $past, $stable, |=> or
+  // ##LCtrl below reaches the cycle before a reset, however short. The reset
+  // clears the schedule, so no update is due in the first LCtrl edges.
+  localparam int unsigned AgeW = $clog2(LCtrl + 1);
+  localparam logic [AgeW-1:0] AgeFull = AgeW'(LCtrl);
+  logic [AgeW-1:0] reset_age_q;
+  logic            past_valid;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_age_q <= '0;
+    end else if (reset_age_q != AgeFull) begin
+      reset_age_q <= reset_age_q + AgeW'(1);
+    end
+  end
+  assign past_valid = (reset_age_q != '0);
+
+  // Latency invariant: every capture gives exactly one DAC update LCtrl cycles
+  // later, unless a reset came in between.
   a_latency_fixed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) capture_i |-> ##LCtrl dac_update_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    capture_i |-> ##LCtrl (dac_update_o || (reset_age_q != AgeFull)));
   // An 18-deep history of one bit costs nothing worth noting in simulation.
   /* verilator lint_off TICKCOUNT */
   a_update_only_after_capture :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dac_update_o |-> $past(capture_i, LCtrl));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dac_update_o |-> (reset_age_q == AgeFull) && $past(
+      capture_i, LCtrl
+  ));
   /* verilator lint_on TICKCOUNT */
   // The capture follows its tick within the maximum ADC delay, before the next
   // tick, so the table entry taken at the tick belongs to the captured sample.
@@ -502,7 +523,7 @@ module kudu_ctrl_path #(
   a_tick_not_while_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tick_i |-> !busy);
   a_pre_update_before_update :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pre_update_o |=> dac_update_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pre_update_o |=> !past_valid || dac_update_o);
   a_exact_roundings_never_clip :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     prod_valid |-> !(cal_flag_re || cal_flag_im || gain_flag_re || gain_flag_im));
@@ -514,7 +535,7 @@ module kudu_ctrl_path #(
   logic [6*DATA_W+1:0] settings;
   assign settings = {fb_en_i, ff_en_i, c_re_i, c_im_i, d_re_i, d_im_i, u0_re_i, u0_im_i};
   a_settings_stable_in_sample :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) busy |-> $stable(settings));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy |-> past_valid && $stable(settings));
   // The detector result is read blind at StOpCal, so it must arrive exactly then.
   a_detector_on_schedule :
   assert property (@(posedge clk_i) disable iff (!rst_ni) det_valid_i == sched_q[StOpCal]);
@@ -528,7 +549,7 @@ module kudu_ctrl_path #(
   // Drive is zero from the cycle after force_zero rises, for as long as it is held.
   a_force_zero_clears_dac :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    force_zero_i |=> dac_i_o == '0 && dac_q_o == '0);
+    force_zero_i |=> !past_valid || (dac_i_o == '0 && dac_q_o == '0));
   // The DAC changes only at an update or in the cycle after force_zero. The
   // check starts one edge after reset, as the reset edge itself clears the DAC.
   logic [2*DATA_W-1:0] dac_pair;

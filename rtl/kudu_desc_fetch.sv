@@ -302,15 +302,29 @@ module kudu_desc_fetch #(
   c_fetch_abort_dropped :
   cover property (@(posedge clk_i) disable iff (!rst_ni) (state_q == FsTagCheck || state_q == FsValidate) && abort_seen);
 
+  // One edge out of reset: no $past, $stable or |=> below reaches the cycle
+  // before a reset, however short. The reset clears the active set and the
+  // request, which the checks across it could not explain; the beat buffer
+  // (the shadow) is unreset, so the first edge has no earlier shadow to
+  // compare with.
+  logic past_valid_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_valid_q <= 1'b0;
+    end else begin
+      past_valid_q <= 1'b1;
+    end
+  end
+
   // The sequencer starts a fetch only when the unit is idle.
   a_start_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == FsIdle);
   // The request holds, unchanged, until accepted.
   a_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(
+    rd_req_valid_o && !rd_req_ready_i |=> !past_valid_q || (rd_req_valid_o && $stable(
       rd_req_addr_o
-  ));
+  )));
   a_req_in_request_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req_valid_o == (state_q == FsRequest));
   // Beats come only for the accepted burst, and RLAST marks exactly beat 15.
@@ -327,7 +341,7 @@ module kudu_desc_fetch #(
   // from done_o until the next start, and the active set changes only on
   // load_active_i.
   a_shadow_only_in_beats :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid_q && !$stable(
       shadow_o
   ) |-> $past(
       state_q == FsBeats && !abort_seen
@@ -343,16 +357,18 @@ module kudu_desc_fetch #(
     end
   end
   a_shadow_stable_after_done :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !fetch_open_q |-> $stable(shadow_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid_q && !fetch_open_q |-> $stable(
+      shadow_o
+  ));
   a_active_only_at_load :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid_q && !$stable(
       active_q
   ) |-> $past(
       load_active_i
   ));
   // done_o is one cycle and the unit is idle with it.
   a_done_one_cycle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |=> !done_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |=> !past_valid_q || !done_o);
   a_done_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> state_q == FsIdle);
   // Bus error and tear exclude each other and the validation flags.

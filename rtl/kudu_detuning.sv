@@ -205,9 +205,20 @@ module kudu_detuning (
   assign step_uses_cand = (op == OpFill) || (op == OpFlat);
   assign step_addend    = (op == OpFill) ? addend[CandFill] : addend[CandFlat];
 
+  // One edge out of reset: no |=> below is judged on the reset state, however
+  // short the reset (the reset clears acc, which a step or hold cannot explain).
+  logic past_valid_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_valid_q <= 1'b0;
+    end else begin
+      past_valid_q <= 1'b1;
+    end
+  end
+
   // One decision cycle per sample: samples are many cycles apart.
   a_sample_spacing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sample_i |=> !sample_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sample_i |=> !past_valid_q || !sample_i);
   a_slope_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sample_i |-> (slope_i inside {kudu_pkg::SlopeNone, kudu_pkg::SlopeFill, kudu_pkg::SlopeFlat}));
@@ -217,15 +228,21 @@ module kudu_detuning (
     step_uses_cand |-> (held_cycles >= HeldW'(SettleCycles)));
   // Between steps the accumulator holds.
   a_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (op == OpHold) |=> $stable(acc_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (op == OpHold) |=> !past_valid_q || $stable(
+      acc_q
+  ));
   // A first sample loads the start value exactly.
   a_load_start :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (op == OpLoad) |=> (acc_q == $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (op == OpLoad) |=> !past_valid_q || (acc_q == $past(
       start_acc
   )));
   // A step moves acc the way of its slope or stops at a limit: it never wraps.
   a_step_no_wrap :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) step_uses_cand |=> ($past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    step_uses_cand |=> !past_valid_q ||
+      ($past(
       step_addend
   ) >= 0 ? (acc_q >= $past(
       acc_q

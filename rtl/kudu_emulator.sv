@@ -554,14 +554,32 @@ module kudu_emulator #(
   c_emu_state_clear :
   cover property (@(posedge clk_i) disable iff (!rst_ni) fsm_q == StIdle && upd_i && first_i && (state_re_q != '0 || state_im_q != '0));
 
+  // Edges since the reset released, up to UpdLatency: no $stable, |=> or ##N
+  // below reaches the cycle before a reset, however short (the reset clears
+  // the outputs and ends an update in flight).
+  localparam int unsigned AgeW = $clog2(UpdLatency + 1);
+  localparam logic [AgeW-1:0] AgeFull = AgeW'(UpdLatency);
+  logic [AgeW-1:0] reset_age_q;
+  logic            past_valid;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_age_q <= '0;
+    end else if (reset_age_q != AgeFull) begin
+      reset_age_q <= reset_age_q + AgeW'(1);
+    end
+  end
+  assign past_valid = (reset_age_q != '0);
+
   // One update at a time: upd_i only while idle.
   a_upd_not_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) upd_i |-> !busy_o);
-  // Fixed schedule: every update ends exactly UpdLatency cycles later.
+  // Fixed schedule: every update ends exactly UpdLatency cycles later, unless
+  // a reset came in between.
   a_upd_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) upd_i |-> ##UpdLatency v_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    upd_i |-> ##UpdLatency (v_valid_o || (reset_age_q != AgeFull)));
   a_valid_one_cycle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) v_valid_o |=> !v_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) v_valid_o |=> !past_valid || !v_valid_o);
   a_valid_not_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) v_valid_o |-> !busy_o);
   a_busy_matches_fsm :
@@ -571,7 +589,7 @@ module kudu_emulator #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) (fsm_q == StIdle) |-> !pipe_busy);
   // Outputs change only at the end of an update.
   a_outputs_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !v_valid_o |-> ##1 (v_valid_o || ($stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !v_valid_o |-> ##1 (!past_valid || v_valid_o || ($stable(
       v_re_o
   ) && $stable(
       v_im_o
@@ -585,7 +603,7 @@ module kudu_emulator #(
   // The coefficients and F hold through an update: the pole unit changes
   // (A, B) only in the cycle of upd_i, when they are taken.
   a_coef_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_o |-> ($stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_o |-> past_valid && ($stable(
       coef_a_i
   ) && $stable(
       coef_b_i

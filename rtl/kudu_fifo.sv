@@ -80,6 +80,16 @@ module kudu_fifo #(
   end
 
 `ifndef SYNTHESIS
+  // One edge out of reset: a |=> that began before a reset, however short,
+  // is not judged on the reset state.
+  logic past_valid_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_valid_q <= 1'b0;
+    end else begin
+      past_valid_q <= 1'b1;
+    end
+  end
   a_no_push_when_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(push_i && full_o && !flush_i));
   a_no_pop_when_empty :
@@ -94,7 +104,7 @@ module kudu_fifo #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (32'(wr_ptr_q) + DEPTH - 32'(rd_ptr_q)) % DEPTH == 32'(count_q) % DEPTH);
   a_flush_empties :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |=> empty_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |=> !past_valid_q || empty_o);
 
   // Formal properties
   // Concurrent forms of the properties proved in flow/formal; the count bound

@@ -87,16 +87,28 @@ module kudu_iq_detector #(
   end
 
 `ifndef SYNTHESIS
+  // One edge out of reset: no $past or |=> below reaches the cycle before a
+  // reset, however short; the reset clears valid_o, so none is due at the first edge.
+  logic past_valid_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_valid_q <= 1'b0;
+    end else begin
+      past_valid_q <= 1'b1;
+    end
+  end
   a_valid_latency_one :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |=> valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |=> !past_valid_q || valid_o);
   a_no_spurious_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> $past(valid_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> past_valid_q && $past(
+      valid_i
+  ));
   a_input_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> !$isunknown({x_i, phase_i}));
   // A negated output never shows the most negative code.
   a_negation_saturates :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    valid_i && phase_i == PhaseNegCos |=> i_o != MinVal && q_o != MinVal);
+    valid_i && phase_i == PhaseNegCos |=> !past_valid_q || (i_o != MinVal && q_o != MinVal));
 `endif
 
 endmodule

@@ -650,17 +650,39 @@ module kudu_llrf
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Edges since the reset released, up to three: no $past, $stable, |=> or
+  // ##N below reaches the cycle before a reset, however short (the reset
+  // clears the active set, the delay and the DAC, which the checks across it
+  // could not explain).
+  logic [1:0] reset_age_q;
+  logic       past_valid;
+  logic       past_valid2;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_age_q <= '0;
+    end else if (reset_age_q != 2'd3) begin
+      reset_age_q <= reset_age_q + 2'd1;
+    end
+  end
+  assign past_valid  = (reset_age_q != 2'd0);
+  assign past_valid2 = (reset_age_q >= 2'd2);
+
   // The drive is exactly zero whenever the sequencer forces it off.
   a_drive_zero_when_forced :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    force_zero |=> ##1 (force_zero -> (dac_i_o == '0 && dac_q_o == '0)));
+    force_zero |=> ##1 (!past_valid2 || !force_zero || (dac_i_o == '0 && dac_q_o == '0)));
+  // The interlock forces the drive off in every phase: the synchronized level
+  // raises force_zero two cycles later and the DAC is zero in the third.
+  a_interlock_zero_drive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    interlock_sync |-> ##3 ((reset_age_q != 2'd3) || (dac_i_o == '0 && dac_q_o == '0)));
 
   // Drive only from a fill or flattop sample of an accepted, unaborted pulse:
   // a non-zero DAC value belongs to an update whose role drives, and that role
   // was taken in the DAC-load cycle of a fill or flattop sample.
   a_drive_only_with_role :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (dac_i_o != '0 || dac_q_o != '0) |-> upd_role.drive_en && !$past(
+    (dac_i_o != '0 || dac_q_o != '0) |-> past_valid && upd_role.drive_en && !$past(
       force_zero
   ));
   a_drive_role_in_fill_flat :
@@ -669,16 +691,20 @@ module kudu_llrf
 
   // The active set changes only in the cycle after the load strobe.
   a_active_only_at_load :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(active) |-> $past(load_active));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid && !$stable(
+      active
+  ) |-> $past(
+      load_active
+  ));
 
   // The monitor shows a sample exactly for each update with an active role.
   a_mon_valid_with_active_update :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mon_valid_o |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mon_valid_o |-> past_valid && $past(
       dac_update && upd_role.active
   ));
   a_mon_valid_for_each_active_update :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    dac_update && upd_role.active |=> mon_valid_o);
+    dac_update && upd_role.active |=> !past_valid || mon_valid_o);
 
   // Capture delay and strobe to DAC: the capture comes adc_delay cycles after
   // the tick and the DAC update 18 + adc_delay, every sample.
@@ -703,7 +729,7 @@ module kudu_llrf
     dac_update |-> since_tick_q == SinceW'(LCtrlBase) + SinceW'(adc_delay));
   // The delay moves only at the active-set load, never with a capture in flight.
   a_delay_stable_in_sample :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid && !$stable(
       adc_delay
   ) |-> $past(
       load_active && pre_tick

@@ -303,13 +303,27 @@ module kudu_monitor #(
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     emu_counted && (emu_state_sat_i || emu_out_sat_i) && (emu_count_q == CountMax));
 
+  // One edge out of reset: no $past, $stable or |=> below reaches the cycle
+  // before a reset, however short (the reset clears the stream and the
+  // figures); the reset clears mon_valid_o, so none is due at the first edge.
+  logic past_valid_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_valid_q <= 1'b0;
+    end else begin
+      past_valid_q <= 1'b1;
+    end
+  end
+
   // The stream: one cycle, the cycle after a pulse sample's DAC update.
   a_mon_valid_source :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mon_valid_o |-> $past(pulse_update));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mon_valid_o |-> past_valid_q && $past(
+      pulse_update
+  ));
   a_mon_valid_pulse :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mon_valid_o |=> !mon_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mon_valid_o |=> !past_valid_q || !mon_valid_o);
   a_mon_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !pulse_update |=> ($stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !pulse_update |=> !past_valid_q || ($stable(
       mon_u_re_o
   ) && $stable(
       mon_u_im_o
@@ -334,7 +348,7 @@ module kudu_monitor #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) dac_update_i |-> !emu_pending_q);
   // Within a pulse the figures only grow, and the count never wraps.
   a_peaks_grow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !stats_clear |=> ((peak_drive_sq_o >= $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !stats_clear |=> !past_valid_q || ((peak_drive_sq_o >= $past(
       peak_drive_sq_o
   )) && (peak_field_sq_o >= $past(
       peak_field_sq_o
@@ -342,7 +356,7 @@ module kudu_monitor #(
       emu_sat_count_o
   ))));
   a_clear :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stats_clear |=> ((peak_drive_sq_o == '0) &&
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stats_clear |=> !past_valid_q || ((peak_drive_sq_o == '0) &&
                                                                              (peak_field_sq_o == '0) &&
                                                                              (emu_sat_count_o == '0) &&
                                                                              !emu_state_sat_o &&

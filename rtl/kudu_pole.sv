@@ -502,6 +502,16 @@ module kudu_pole (
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // One edge out of reset: no $past, $stable or |=> below reaches the cycle
+  // before a reset, however short (the reset clears the coefficients).
+  logic past_valid_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_valid_q <= 1'b0;
+    end else begin
+      past_valid_q <= 1'b1;
+    end
+  end
   logic runs_pending;
   logic hyp_running;
   assign runs_pending = !ring_idle || first_req_q || next_req_q;
@@ -569,7 +579,7 @@ module kudu_pole (
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |-> !runs_pending);
   // One decision per sample.
   a_sample_spacing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sample_i |=> !sample_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sample_i |=> !past_valid_q || !sample_i);
 
   // ---------------------------------------------------------------------------
   // Ring invariants
@@ -597,7 +607,7 @@ module kudu_pole (
   // In the exact form the coefficients change only in the cycle after a
   // decision, so they are stable through the emulator's update.
   a_coef_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (exact_i && $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (past_valid_q && exact_i && $past(
       exact_i
   ) && !$past(
       sample_i

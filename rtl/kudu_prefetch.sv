@@ -435,17 +435,27 @@ module kudu_prefetch #(
   a_tag_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_beat_valid_i |-> rd_beat_tag_i != 2'd3);
+  // One edge out of reset: a request or a staging load due before a reset,
+  // however short, is dropped by it, so no |=> below spans one.
+  logic past_valid_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_valid_q <= 1'b0;
+    end else begin
+      past_valid_q <= 1'b1;
+    end
+  end
   // The request holds until accepted, unless an abort withdraws it.
   a_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    req_valid_q && !rd_req_ready_i && !blocked && !start_i |=>
-      req_valid_q && $stable(
+    req_valid_q && !rd_req_ready_i && !blocked && !start_i |=> !past_valid_q ||
+      (req_valid_q && $stable(
       req_addr_q
   ) && $stable(
       req_len_q
   ) && $stable(
       req_tag_q
-  ));
+  )));
   a_req_len :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     req_valid_q |-> 32'(req_len_q) < BURST_LEN);
@@ -456,12 +466,12 @@ module kudu_prefetch #(
   )));
   a_no_issue_after_abort :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    aborted_q && !start_i && !req_valid_q |=> !req_valid_q);
+    aborted_q && !start_i && !req_valid_q |=> !past_valid_q || !req_valid_q);
   // The staging register refills in the cycle after it empties when the head
   // has landed, and it never skips an entry.
   a_stage_refills :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !stage_valid_q && head_valid && !start_i |=> stage_valid_q);
+    !stage_valid_q && head_valid && !start_i |=> !past_valid_q || stage_valid_q);
   a_stage_only_from_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stage_load |-> fifo_left_q != '0);
   // Primed means the staging register holds the next entry (when there is one).

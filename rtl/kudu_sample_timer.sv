@@ -75,12 +75,25 @@ module kudu_sample_timer #(
   end
 
 `ifndef SYNTHESIS
+  // One edge out of reset: no $past, $stable or |=> below reaches the cycle
+  // before a reset, however short. The reset clears tick and ticked_q, so the
+  // checks that need a past cycle also hold that none is due at the first edge.
+  logic past_valid_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_valid_q <= 1'b0;
+    end else begin
+      past_valid_q <= 1'b1;
+    end
+  end
   a_pre_tick_before_tick :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pre_tick_o |=> tick_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pre_tick_o |=> !past_valid_q || tick_o);
   a_tick_after_pre_tick :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tick_o |-> $past(pre_tick_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tick_o |-> past_valid_q && $past(
+      pre_tick_o
+  ));
   a_tick_one_cycle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tick_o |=> !tick_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tick_o |=> !past_valid_q || !tick_o);
   // Ticks come exactly SAMPLE_DIV cycles apart: the count restarts at each tick.
   a_tick_at_count_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tick_o |-> count_q == '0 && ticked_q);
@@ -93,7 +106,7 @@ module kudu_sample_timer #(
   // at the active-set load, so a new value first shows in a tick cycle).
   a_delay_stable_to_capture :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ticked_q && count_q != '0 && count_q <= CountW'(DelayMax) |-> $stable(
+    ticked_q && count_q != '0 && count_q <= CountW'(DelayMax) |-> past_valid_q && $stable(
       adc_delay_i
   ));
   a_capture_with_tick_at_zero :

@@ -733,6 +733,23 @@ module kudu_sequencer #(
   c_trigger_while_irq_high :
   cover property (@(posedge clk_i) disable iff (!rst_ni) pulse_trigger && irq_o);
 
+  // One and two edges out of reset: no $past, $stable, $rose, |=> or ##2 below
+  // reaches the cycle before a reset, however short (the reset clears the
+  // phase, the role and the delay, which the checks across it could not
+  // explain). The shadow descriptor is unreset, so the first edge has no
+  // earlier shadow to compare with.
+  logic past_valid_q;
+  logic past_valid2_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_valid_q  <= 1'b0;
+      past_valid2_q <= 1'b0;
+    end else begin
+      past_valid_q  <= 1'b1;
+      past_valid2_q <= past_valid_q;
+    end
+  end
+
   // Legal phase, and busy exactly when not idle.
   a_phase_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni) phase_q inside {
@@ -770,7 +787,7 @@ module kudu_sequencer #(
   // A fetch starts only from idle, never while one is outstanding.
   a_fetch_start_from_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fetch_start_o |-> phase_q == PhFetch && $past(
+    fetch_start_o |-> past_valid_q && phase_q == PhFetch && $past(
       phase_q
   ) == PhIdle && $past(
       !fetch_pending_q
@@ -779,16 +796,18 @@ module kudu_sequencer #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_done_i |-> fetch_pending_q);
   // The interrupt rises only in done; the status request only in the status phase.
   a_irq_rises_in_done :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(irq_o) |-> phase_q == PhDone);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid_q && $rose(
+      irq_o
+  ) |-> phase_q == PhDone);
   a_stat_req_in_status :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     stat_req_o |-> phase_q == PhStatus && stat_pending_q);
   a_stat_req_one_cycle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stat_req_o |=> !stat_req_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stat_req_o |=> !past_valid_q || !stat_req_o);
   // The accepted descriptor stays put while the pulse runs: it moves only with
   // the beats of a fetch, which land in the fetch phase.
   a_shadow_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid_q && !$stable(
       shadow_i
   ) |-> $past(
       phase_q
@@ -800,8 +819,9 @@ module kudu_sequencer #(
   // Abort: role cleared in the next cycle, drive forced in the one after.
   a_abort_clears_role :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    abort_now |=> !role_q.active && !role_q.first && !role_q.last && role_q.slope == SlopeNone &&
-    role_q.next_slope == SlopeNone && !role_q.drive_en && !role_q.capture && !role_q.beam);
+    abort_now |=> !past_valid_q || (!role_q.active && !role_q.first && !role_q.last &&
+      role_q.slope == SlopeNone && role_q.next_slope == SlopeNone && !role_q.drive_en &&
+      !role_q.capture && !role_q.beam));
   // The look-ahead fields come only with an active role, and the last sample
   // has no next slope.
   a_look_ahead_active :
@@ -812,7 +832,7 @@ module kudu_sequencer #(
     role_q.last |-> role_q.next_slope == SlopeNone);
   // The slope of a sample is the next_slope its predecessor announced.
   a_next_slope_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid_q && $past(
       sample_start
   ) && role_q.active && !role_q.first && $past(
       role_q.active
@@ -821,7 +841,7 @@ module kudu_sequencer #(
   ));
   // The capture delay changes only at the active-set load and stays in range.
   a_adc_delay_at_load :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid_q && !$stable(
       adc_delay_o
   ) |-> $past(
       load_active_o
@@ -829,11 +849,18 @@ module kudu_sequencer #(
   a_adc_delay_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) adc_delay_o <= AdcDelayClamp);
   a_abort_forces_zero :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_now |-> ##2 force_zero_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    abort_now |-> ##2 (force_zero_o || !past_valid2_q));
   // Interlock in a run phase: drive disabled at once, forced to zero next.
   a_interlock_response :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    run_phase && interlock_i |=> phase_q == PhDrain && !role_q.drive_en ##1 force_zero_o);
+    run_phase && interlock_i |=> (!past_valid_q || (phase_q == PhDrain && !role_q.drive_en)) ##1
+      (!past_valid2_q || force_zero_o));
+  // The interlock forces the drive off in every phase, two cycles after it is
+  // seen, as an abort does.
+  a_interlock_forces_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    interlock_i |-> ##2 (force_zero_o || !past_valid2_q));
   // No new requests while an abort drains.
   a_abort_levels_in_drain :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -867,7 +894,8 @@ module kudu_sequencer #(
   a_zero_until_first_load :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !loaded_since_reset_q |-> force_zero_o);
   a_zero_while_aborted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flags_q[SfAborted] && $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    past_valid_q && flags_q[SfAborted] && $past(
       flags_q[SfAborted]
   ) |-> force_zero_o);
   a_drive_in_fill_flat :
@@ -904,6 +932,8 @@ module kudu_sequencer #(
   logic f_aborted_d1_q;  // the aborted flag was already set in the last cycle
   logic f_never_loaded_q;  // no active-set load since reset
   logic f_irq_d1_q;
+  logic f_interlock_d1_q;  // the interlock was seen one and two cycles ago
+  logic f_interlock_d2_q;
   logic f_run_phase_now;
   logic f_sample_phase_now;
 
@@ -913,6 +943,8 @@ module kudu_sequencer #(
       f_aborted_d1_q     <= 1'b0;
       f_never_loaded_q   <= 1'b1;
       f_irq_d1_q         <= 1'b0;
+      f_interlock_d1_q   <= 1'b0;
+      f_interlock_d2_q   <= 1'b0;
     end else begin
       if (tick_i) begin
         f_last_role_held_q <= 1'b0;
@@ -923,7 +955,9 @@ module kudu_sequencer #(
       if (load_active_o) begin
         f_never_loaded_q <= 1'b0;
       end
-      f_irq_d1_q <= irq_o;
+      f_irq_d1_q       <= irq_o;
+      f_interlock_d1_q <= interlock_i;
+      f_interlock_d2_q <= f_interlock_d1_q;
     end
   end
 
@@ -943,6 +977,9 @@ module kudu_sequencer #(
   f_zero_while_aborted :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(flags_q[SfAborted] && f_aborted_d1_q) || force_zero_o);
+  // The interlock forces the drive off in every phase, two cycles after it is seen.
+  f_interlock_forces_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !f_interlock_d2_q || force_zero_o);
   // A role is active only in fill, flattop or decay, or as the held last role.
   f_role_in_run :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

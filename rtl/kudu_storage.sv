@@ -33,14 +33,9 @@ module kudu_storage #(
     $fatal(1, "kudu_storage: more than 4096 bits needs a RAM macro, not flops");
   end
 
-`ifndef SYNTHESIS
-  // With a depth that is not a power of two some addresses name no word.
-  if ((1 << AddrW) != DEPTH) begin : g_addr_check
-    a_waddr_in_range :
-    assert property (@(posedge clk_i) we_i |-> waddr_i < AddrW'(DEPTH));
-    a_raddr_in_range :
-    assert property (@(posedge clk_i) raddr_i < AddrW'(DEPTH));
-  end
-`endif
+  // With a depth that is not a power of two some addresses name no word. The
+  // storage has no reset, so a check here would see the user's pointers before
+  // their reset (random at power-up, or at an edge where the reset is asserted):
+  // each user checks its pointers under its own reset instead.
 
 endmodule

@@ -1,5 +1,7 @@
-# kudu_capture: FIFO count never above 16 with pointers apart by the count; no
-# write burst is requested, nor a W beat loaded, for data not in the FIFO.
+# kudu_capture: the capture store of kudu_pkg::CapDepth = 17 entries (one more
+# than the prefetch FIFO): count never above 17, both pointers below 17 and
+# apart by the count modulo 17 (they wrap by hand); no write burst is
+# requested, nor a W beat loaded, for data not in the store.
 # BURST_LEN 8 (default) and 4 (tested as well), every input free. The status
 # tasks (BURST_LEN 8, and 2 where the record is longer than BURST_LEN) add the
 # sequencer's status request and prove the status write one 4-beat burst at the

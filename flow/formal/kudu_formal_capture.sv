@@ -128,7 +128,7 @@ module kudu_formal_capture #(
     // status requests 1, 3, 5; their data 2, 4, 6; status response 7).
     kudu_props_capture #(
         .AXI_AW(AxiAw),
-        .SLOT_W($clog2(kudu_pkg::FifoDepth + 1))
+        .SLOT_W($clog2(kudu_pkg::CapDepth + 1))
     ) u_props (
         .clk_i(clk_i),
         .rst_ni(rst_ni),

@@ -192,6 +192,7 @@ module kudu_formal_top #(
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .trig_i       (trig_i),
+      .interlock_i  (interlock_i),
       .cfg_enable_i (cfg_i.enable),
       .cfg_irq_en_i (cfg_i.irq_en),
       .busy_i       (busy),
@@ -319,14 +320,28 @@ module kudu_formal_top #(
   end
 
   if (CHECK_DRIVE) begin : g_drive_helpers
-    // The abort level rises exactly in the cycle after the abort is seen, and
-    // drive is forced off one cycle after that.
+    // The abort level rises only in the cycle after an abort is seen (the
+    // interlock forces the drive off in every phase, so the force cause is
+    // seen without an abort too), and drive is forced off one cycle after that.
     h_abort_rise_is_seen :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_props.abort_rise == u_llrf.u_sequencer.abort_d1_q);
+      !u_props.abort_rise || u_llrf.u_sequencer.abort_d1_q);
     h_abort_forces_zero :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !u_props.abort_age2_q || u_llrf.u_sequencer.force_zero_q);
+    // The interlock model follows the block's synchronizer, and the level seen
+    // forces the drive off two cycles later, in every phase.
+    h_interlock_meta :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_props.ilk_meta_q == u_llrf.u_interlock_sync.meta_q);
+    h_interlock_sync :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) u_props.ilk_sync_q == u_llrf.interlock_sync);
+    h_interlock_seen :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !u_props.ilk_seen_d1_q || u_llrf.u_sequencer.abort_d1_q);
+    h_interlock_forces_zero :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !u_props.ilk_seen_d2_q || u_llrf.u_sequencer.force_zero_q);
     // Samples run only in a pulse whose active set was loaded.
     h_samples_loaded :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -350,16 +365,26 @@ module kudu_formal_top #(
   if (WITNESS != 0) begin : g_witness
     // A fixed, well-formed run: one pulse of one fill sample from a descriptor
     // with equal tags at 0x1000, tables and capture off, a slave that answers
-    // every request at once with OKAY; the interlock stays free. These only
-    // narrow the traces, so a case reached here is reached in the proofs'
-    // environment, and the bounded search stays short.
+    // every request at once with OKAY; the interlock stays free. The trigger
+    // line rises once and stays high (the edge detector resets high, so a line
+    // high from the reset release is no edge). These only narrow the traces,
+    // so a case reached here is reached in the proofs' environment, and the
+    // bounded search stays short.
+    logic trig_seen_q;  // trig_i was high at an earlier edge out of reset
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        trig_seen_q <= 1'b0;
+      end else if (trig_i) begin
+        trig_seen_q <= 1'b1;
+      end
+    end
     always_comb begin
       if (rst_ni) begin
         assume (cfg_i.enable && cfg_i.irq_en);
         assume (cfg_i.desc_addr == 32'h0000_1000);
         assume (cfg_i.start_delay == 16'd1);
         assume (cfg_i.adc_delay == '0);
-        assume (trig_i);
+        assume (!trig_seen_q || trig_i);
         assume (axi_rsp_i.ar_ready && axi_rsp_i.aw_ready && axi_rsp_i.w_ready);
         assume (axi_rsp_i.r_valid == (ar_owed_q != '0));
         assume (axi_rsp_i.b_valid == ((aw_owed_q != '0) && (wlast_owed_q != '0)));

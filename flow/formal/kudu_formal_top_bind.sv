@@ -6,6 +6,7 @@ bind kudu_llrf kudu_formal_top_sva #(
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .trig_i       (trig_i),
+    .interlock_i  (interlock_i),
     .cfg_enable_i (cfg_i.enable),
     .cfg_irq_en_i (cfg_i.irq_en),
     .busy_i       (busy_o),

@@ -20,17 +20,22 @@ module kudu_props_sequencer (
 
   localparam logic [AdcDelayW-1:0] DelayMax = AdcDelayW'(AdcDelayMax);
 
-  // The previous cycle's outputs, so every property below is one expression.
+  // The previous cycle's outputs, so every property below is one expression;
+  // past_valid_q: one edge out of reset, so the concurrent form's $stable and
+  // $past do not reach the cycle before a reset, however short.
+  logic                         past_valid_q;
   logic                         load_past_q;
   logic         [AdcDelayW-1:0] delay_past_q;
   sample_role_t                 role_past_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      past_valid_q <= 1'b0;
       load_past_q  <= 1'b0;
       delay_past_q <= '0;
       role_past_q  <= '0;
     end else begin
+      past_valid_q <= 1'b1;
       load_past_q  <= load_active_o;
       delay_past_q <= adc_delay_o;
       role_past_q  <= role_o;
@@ -88,7 +93,7 @@ module kudu_props_sequencer (
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     load_active_o |-> pre_tick_i && phase_o == PhWaitStart);
   p_adc_delay_at_load :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid_q && !$stable(
       adc_delay_o
   ) |-> $past(
       load_active_o

@@ -10,12 +10,15 @@
 #          pulse at the pre-tick of wait-start before sample 0 with nothing in
 #          flight, takes the shadow whole; the shadow moves only in fetch.
 #   count: accepted triggers minus completions is 0 or 1 (1 exactly while busy),
-#          status_o changes only at a completion, irq_o rises only at and with
-#          every completion of a pulse with irq_en, falls only after an ack (PDR).
+#          status_o changes only at a completion (and in the cycle after, only
+#          to count a trigger seen in the done cycle), irq_o rises only at and
+#          with every completion of a pulse with irq_en, falls only after an
+#          ack (PDR).
 #   witness_*: the drive in fill, the drive as an abort ages, the load and a
 #          completion with its interrupt happen at all in this environment, so
 #          no proof above passes vacuously. Each asserts that its case never
-#          happens and expects FAIL: the counterexample is the witness.
+#          happens and expects FAIL: the counterexample is the witness, and
+#          make formal counts the task as passed only then (REACHED).
 # The other units' own properties are proved by their .sby files and removed.
 # SAMPLE_DIV = 128 (the legal minimum); the *500 tasks at the default 500.
 [tasks]
@@ -58,6 +61,16 @@ prep -top kudu_formal_top
 induct: chformal -assert -remove kudu_formal_top/u_llrf.* kudu_formal_top/u_llrf.u_sequencer.* %d
 pdr: chformal -assert -remove kudu_formal_top/u_llrf.*
 witness: chformal -assert -remove kudu_formal_top/u_llrf.*
+# The ABC engines' traces: a read past the end of a memory (the prefetch
+# staging registers, three streams on a two-bit index) leaves bits undriven
+# that the AIGER model would make free without a name, and the trace
+# conversion stops on them. Free them here, named, as the flow would anyway.
+pdr: memory_map
+pdr: opt_clean
+pdr: setundef -undriven -anyseq
+witness: memory_map
+witness: opt_clean
+witness: setundef -undriven -anyseq
 
 [files]
 ../../rtl/kudu_pkg.sv
