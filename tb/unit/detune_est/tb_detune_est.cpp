@@ -1,10 +1,8 @@
 // Unit test of kudu_detune_est against the bit-true model kudu_detune_est::Model,
-// cycle by cycle: every per-sample output at its fixed latency and every record
-// at its done strobe. Directed corners (angle wrap and all quadrants, the clamp,
-// both ends of the E range, near-zero magnitudes and the mask threshold, both
-// lags, window corners, lost and dropped samples, a solver overrun, swaps at the
-// boundary, reset in operation, a full-length full-scale window) and seeded
-// random decays. Measures both latencies.
+// cycle by cycle: every per-sample output at its fixed latency and every record at
+// its done strobe. Directed corners (angles, the clamp, the E range, magnitudes and
+// the mask, lags, windows, lost and dropped samples, solver overrun, swaps, short
+// resets from random state, reset in operation, full scale), random decays; latencies.
 #include <cmath>
 #include <cstdint>
 #include <algorithm>
@@ -86,6 +84,88 @@ class Harness {
 
   // Reset asserted in the middle of whatever is in flight.
   void reset_now() { reset(2); }
+
+  // The reset has no minimum width. Its shapes here: rst_ni falls in the
+  // instant of a rising edge, either evaluated just before the edge in that
+  // time step (released with the clock still high) or in one evaluation with
+  // it (released after the falling edge); rst_ni low across exactly one rising
+  // edge; a pulse between two edges that meets none. Valid and boundary are low
+  // from the call on. The model follows as for reset().
+  enum class ShortReset { kBeforeEdge, kWithEdge, kOneEdge, kNoEdge };
+  static const char* shape_name(ShortReset shape) {
+    switch (shape) {
+      case ShortReset::kBeforeEdge:
+        return "reset falling at an edge, evaluated before it";
+      case ShortReset::kWithEdge:
+        return "reset falling at an edge, evaluated with it";
+      case ShortReset::kOneEdge:
+        return "reset across one edge";
+      default:
+        return "reset pulse meeting no edge";
+    }
+  }
+  void short_reset(ShortReset shape) {
+    dut_->boundary_i = 0;
+    dut_->mon_valid_i = 0;
+    switch (shape) {
+      case ShortReset::kBeforeEdge:
+        ctx_->timeInc(5);
+        dut_->rst_ni = 0;
+        dut_->eval();
+        expect_reset_outputs("at once when rst_ni falls at the edge");
+        dut_->clk_i = 1;
+        dut_->eval();
+        expect_reset_outputs("after the edge in reset");
+        ctx_->timeInc(2);
+        dut_->rst_ni = 1;
+        dut_->eval();
+        ctx_->timeInc(3);
+        dut_->clk_i = 0;
+        dut_->eval();
+        break;
+      case ShortReset::kWithEdge:
+        ctx_->timeInc(5);
+        dut_->rst_ni = 0;
+        dut_->clk_i = 1;
+        dut_->eval();
+        expect_reset_outputs("after the edge rst_ni fell at");
+        ctx_->timeInc(5);
+        dut_->clk_i = 0;
+        dut_->eval();
+        dut_->rst_ni = 1;
+        dut_->eval();
+        break;
+      case ShortReset::kOneEdge:
+        kudu_unit::reset_cycles(dut_.get(), 1, [&](int edge) {
+          expect_reset_outputs(edge == 0 ? "at once in reset" : "after the edge in reset");
+        });
+        break;
+      case ShortReset::kNoEdge:
+        dut_->rst_ni = 0;
+        dut_->eval();
+        expect_reset_outputs("at once in a pulse between edges");
+        ctx_->timeInc(1);
+        dut_->rst_ni = 1;
+        dut_->eval();
+        break;
+    }
+    expect_reset_outputs("after the release");
+    model_.reset();
+    est_q_.clear();
+    rec_q_.clear();
+    record_words_valid_ = false;
+    load_after_reset_ = true;
+    ++resets_;
+  }
+
+  // Section 9's reset: no strobe, the record all zero, both counters zero.
+  void expect_reset_outputs(const char* when) {
+    bool zero = !dut_->est_valid_o && !dut_->done_o && dut_->drop_count_o == 0 && dut_->lost_count_o == 0;
+    for (int word = 0; word < de::kResWords; ++word) zero = zero && dut_->result_o[word] == 0;
+    check_.expect(zero, "outputs not at their reset values %s (est_valid %u done %u drop %u lost %u)", when,
+                  dut_->est_valid_o, dut_->done_o, static_cast<unsigned>(dut_->drop_count_o),
+                  static_cast<unsigned>(dut_->lost_count_o));
+  }
 
   // One clock cycle: the inputs of this cycle, the model, the edge, the checks.
   void step(bool valid = false, const de::MonIn& in = de::MonIn{}, bool boundary = false) {
@@ -620,6 +700,87 @@ void random_decays(Harness& h, int count) {
   h.drain();
 }
 
+// Short resets, first in the run, from the random power-up state
+// (+verilator+rand+reset+2). Each shape of Harness::short_reset runs at
+// power-up on a block of its own, so each starts from random state, and then
+// in operation on that block, at offsets from a pulse's last sample that span
+// its estimate pipeline (up to EstLatency), its solve (up to DoneLatency) and
+// its done cycle; a record of the pulse before is held and a dropped sample
+// counted when the reset comes. After each reset no RTL assertion may fire,
+// the outputs are at their reset values, and the pulse that follows, with no
+// first mark (the first sample after a reset starts a pulse), matches the
+// model to its record. The blocks stay alive to the end of the run, so their
+// coverage is written with the rest.
+void case_short_resets(VerilatedContext* ctx, kudu_unit::Checker& check,
+                       std::vector<std::unique_ptr<Harness>>& blocks) {
+  using Shape = Harness::ShortReset;
+  const Shape shapes[] = {Shape::kBeforeEdge, Shape::kWithEdge, Shape::kOneEdge, Shape::kNoEdge};
+  const int offsets[] = {0,  1,  2,  5,   10,  20,  40,  60,  80,  de::kEstLatency - 1, de::kEstLatency,
+                         de::kEstLatency + 1, 150, 250, 350, 450, 550, de::kDoneLatency - 1, de::kDoneLatency,
+                         de::kDoneLatency + 1};
+  const double amp = 0.7 * std::ldexp(1.0, 17);
+  // Decay samples 0 .. n - 1 of one pulse; the first without its first mark
+  // when the pulse follows a reset.
+  auto decay = [&](Harness& block, int n, uint32_t first_index, bool first_mark, double phase) {
+    for (int k = 0; k < n; ++k) {
+      de::MonIn in;
+      in.index = first_index + static_cast<uint32_t>(k);
+      in.phase = 3;
+      in.first = first_mark && k == 0;
+      in.last = k == n - 1;
+      in.v_re = clamp18(amp * std::exp(-0.01 * k) * std::cos(phase));
+      in.v_im = clamp18(amp * std::exp(-0.01 * k) * std::sin(phase));
+      block.send(in);
+      if (first_mark && k == 0) block.send(in, 50);  // dropped: too close
+      phase += 2e-3;
+    }
+  };
+  for (int index = 0; index < 4; ++index) {
+    const Shape shape = shapes[index];
+    Harness& block = *blocks[index];
+    const std::string shape_name = Harness::shape_name(shape);
+    const uint64_t shape_errors_before = ctx->errorCount();
+    int resets = 0;
+    // The pulse after a reset, against the model to its record; then no
+    // assertion may have fired since the reset began.
+    auto resume_and_check = [&](uint64_t errors_before, const std::string& where) {
+      const long records_before = block.rec_checked();
+      block.set_shadow(make_cfg(1, 1, 0, (resets & 1) != 0));
+      // The first sample comes after the cycle that reloads the active set:
+      // the specification does not settle which set a sample in that very
+      // cycle takes (the reset value or the one being loaded).
+      block.idle(2);
+      decay(block, 8, 200, false, 0.5);
+      block.drain();
+      check.expect(block.rec_checked() == records_before + 1, "one record after the %s %s, %ld seen",
+                   shape_name.c_str(), where.c_str(), block.rec_checked() - records_before);
+      const uint64_t fired = ctx->errorCount() - errors_before;
+      check.expect(fired == 0, "%llu RTL assertion failures after a %s %s (messages above)",
+                   static_cast<unsigned long long>(fired), shape_name.c_str(), where.c_str());
+    };
+
+    check.set_context("power-up, " + shape_name);
+    uint64_t errors_before = ctx->errorCount();
+    block.short_reset(shape);
+    ++resets;
+    resume_and_check(errors_before, "at power-up");
+
+    for (int offset : offsets) {
+      const std::string where = std::to_string(offset) + " cycles after a pulse's last sample";
+      check.set_context(shape_name + ", " + where);
+      block.boundary(make_cfg(1, 0, 0, (offset & 1) != 0));
+      decay(block, 6, 0, true, 1.0);
+      block.idle(offset);
+      errors_before = ctx->errorCount();
+      block.short_reset(shape);
+      ++resets;
+      resume_and_check(errors_before, where);
+    }
+    std::printf("short resets, %s: %d resets, %llu RTL assertion failures\n", shape_name.c_str(), resets,
+                static_cast<unsigned long long>(ctx->errorCount() - shape_errors_before));
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -633,6 +794,14 @@ int main(int argc, char** argv) {
   check_tables(check);
 
   Harness h(ctx.get(), check, seed);
+  // The short-reset blocks, one per shape: Verilator adds models only at time zero.
+  std::vector<std::unique_ptr<Harness>> short_reset_blocks;
+  for (uint64_t index = 0; index < 4; ++index) {
+    short_reset_blocks.push_back(std::make_unique<Harness>(ctx.get(), check, seed + 1000 + index));
+  }
+  // First: it needs the blocks' power-up state.
+  case_short_resets(ctx.get(), check, short_reset_blocks);
+  check.set_context("");
   h.reset(4);
   check.set_context("angles");
   angle_corners(h);

@@ -65,20 +65,32 @@ module kudu_interlock_tb (
     end
   end
 
+  // Cleared by every reset, however short, and set by the first edge after it:
+  // a property whose history reaches back over a reset is not checked then.
+  logic past_valid_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_valid_q <= 1'b0;
+    end else begin
+      past_valid_q <= 1'b1;
+    end
+  end
+
   // The formal proof's properties (flow/formal/kudu_formal_interlock.sv).
   // A trip stays latched, with its cause and index, until a clear while the
   // condition has gone; it falls only after such a clear.
   a_trip_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) trip_o && !(clear_i && gone_o) |=> trip_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    trip_o && !(clear_i && gone_o) |=> !past_valid_q || trip_o);
   a_trip_record_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    trip_o && !(clear_i && gone_o) |=> $stable(
+    trip_o && !(clear_i && gone_o) |=> !past_valid_q || ($stable(
       trip_cause_o
   ) && $stable(
       trip_index_o
-  ));
+  )));
   a_trip_falls_on_clear :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid_q && $fell(
       trip_o
   ) |-> $past(
       clear_i && gone_o
@@ -89,7 +101,7 @@ module kudu_interlock_tb (
   assert property (@(posedge clk_i) disable iff (!rst_ni) trip_o == (trip_cause_o != 3'd0));
   // The active set changes only at a boundary or in the first cycle after reset.
   a_active_at_boundary :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid_q && !$stable(
       cfg_active_o
   ) |-> $past(
       boundary_i

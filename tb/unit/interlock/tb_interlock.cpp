@@ -1,14 +1,15 @@
-// Unit test of kudu_interlock against kudu_il::Interlock, cycle for cycle: a reset
-// across one clock edge from random initial state, each cause, limits exactly at and
-// one below, run lengths N-1 and N, clears while the condition holds and after it has
-// gone, restarts, close spacing, a settings swap at the boundary, reset in operation,
-// seeded random traffic.
+// Unit test of kudu_interlock against kudu_il::Interlock, cycle for cycle: short resets
+// and a one-edge reset from random initial state, each cause, limits at and one below,
+// run lengths N-1 and N, clears while the condition holds and after it has gone,
+// restarts, close spacing, a settings swap at the boundary, short resets and reset in
+// operation, seeded random traffic.
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <memory>
 #include <random>
 #include <string>
+#include <vector>
 
 #include "Vkudu_interlock_tb.h"
 #include "kudu_interlock_model.h"
@@ -51,6 +52,78 @@ class Bench {
 
   // Asynchronous reset in the middle of whatever runs: rst_ni falls between edges.
   void reset_now() { reset(2); }
+
+  // The reset has no minimum width. Its shapes here: rst_ni falls in the
+  // instant of a rising edge, either evaluated just before the edge in that
+  // time step (released with the clock still high) or in one evaluation with
+  // it (released after the falling edge); rst_ni low across exactly one rising
+  // edge; a pulse between two edges that meets none. Valid, boundary and clear
+  // are low from the call on; the outputs follow the model's reset at once.
+  enum class ShortReset { kBeforeEdge, kWithEdge, kOneEdge, kNoEdge };
+  static const char* shape_name(ShortReset shape) {
+    switch (shape) {
+      case ShortReset::kBeforeEdge:
+        return "reset falling at an edge, evaluated before it";
+      case ShortReset::kWithEdge:
+        return "reset falling at an edge, evaluated with it";
+      case ShortReset::kOneEdge:
+        return "reset across one edge";
+      default:
+        return "reset pulse meeting no edge";
+    }
+  }
+  void short_reset(ShortReset shape) {
+    VerilatedContext* ctx = dut_->contextp();
+    drive(base());
+    switch (shape) {
+      case ShortReset::kBeforeEdge:
+        watchdog_.tick();
+        ctx->timeInc(5);
+        dut_->rst_ni = 0;
+        dut_->eval();
+        model_.reset();
+        compare("at once when rst_ni falls at the edge");
+        dut_->clk_i = 1;
+        dut_->eval();
+        compare("after the edge in reset");
+        ctx->timeInc(2);
+        dut_->rst_ni = 1;
+        dut_->eval();
+        ctx->timeInc(3);
+        dut_->clk_i = 0;
+        dut_->eval();
+        break;
+      case ShortReset::kWithEdge:
+        watchdog_.tick();
+        ctx->timeInc(5);
+        dut_->rst_ni = 0;
+        dut_->clk_i = 1;
+        dut_->eval();
+        model_.reset();
+        compare("after the edge rst_ni fell at");
+        ctx->timeInc(5);
+        dut_->clk_i = 0;
+        dut_->eval();
+        dut_->rst_ni = 1;
+        dut_->eval();
+        break;
+      case ShortReset::kOneEdge:
+        reset(1);
+        break;
+      case ShortReset::kNoEdge:
+        dut_->rst_ni = 0;
+        dut_->eval();
+        model_.reset();
+        compare("at once in a reset pulse between edges");
+        ctx->timeInc(1);
+        dut_->rst_ni = 1;
+        dut_->eval();
+        break;
+    }
+    model_.reset();
+    have_last_valid_ = false;
+    compare("after the release");
+  }
 
   // One clock cycle with these pins; the model steps with the same pins.
   void cycle(const Inputs& in) {
@@ -252,6 +325,121 @@ void case_one_edge_reset(Bench& bench, kudu_unit::Checker& checker, VerilatedCon
                  "the second sample at the limit trips with cause field, index 1, count 1");
   checker.expect(ctx->errorCount() == errors_after_reset, "%llu RTL assertion failures during the trip",
                  static_cast<unsigned long long>(ctx->errorCount() - errors_after_reset));
+}
+
+// Short resets, first in the run, from the random power-up state
+// (+verilator+rand+reset+2). Each shape of Bench::short_reset runs at power-up
+// on a block of its own, so each starts from random state, and then in
+// operation on that block: a field trip's offending sample at every stage of
+// the trip pipeline and after the trip has latched; a decay ratio check in
+// flight; a clear releasing a trip whose condition has gone; the cycle after a
+// settings swap at a boundary. After each reset no RTL assertion may fire, no
+// trip, cause, index or count shows, and a field trip afterwards matches the
+// model cycle by cycle. The blocks stay alive to the end of the run, so their
+// coverage is written with the rest.
+void case_short_resets(kudu_unit::Checker& checker, VerilatedContext* ctx,
+                       std::vector<std::unique_ptr<Bench>>& blocks) {
+  using Shape = Bench::ShortReset;
+  const Shape shapes[] = {Shape::kBeforeEdge, Shape::kWithEdge, Shape::kOneEdge, Shape::kNoEdge};
+  const int32_t amp = 75000;
+  Cfg field = quiet_cfg();
+  field.field_en = true;
+  field.field_lim_sq = static_cast<uint64_t>(amp) * amp;
+  field.field_count = 2;
+  Cfg decay = quiet_cfg();
+  decay.decay_en = true;
+  decay.decay_ratio = 200000;
+  decay.decay_count = 1;
+  decay.ratio_min_sq = 100;
+  for (int index = 0; index < 4; ++index) {
+    const Shape shape = shapes[index];
+    Bench& block = *blocks[index];
+    const std::string shape_name = Bench::shape_name(shape);
+    const uint64_t shape_errors_before = ctx->errorCount();
+    int resets = 0;
+    // After a reset: nothing latched or counted; then a field trip from a new
+    // set, against the model; then no assertion may have fired since the reset
+    // began.
+    auto resume_and_check = [&](uint64_t errors_before, const std::string& where) {
+      ++resets;
+      checker.expect(!block.model_out().trip && block.model_out().count == 0,
+                     "no trip and no count after the %s %s", shape_name.c_str(), where.c_str());
+      block.set_cfg(field);
+      block.idle(2);
+      block.boundary();
+      block.idle(3);
+      block.sample(amp, 0, 0, 0, 1, kGap);
+      block.sample(0, -amp, 0, 0, 1, kGap);
+      checker.expect(block.model_out().trip && block.model_out().cause == kudu_il::kCauseField &&
+                         block.model_out().index == 1 && block.model_out().count == 1,
+                     "a field trip after the %s %s: cause field, index 1, count 1", shape_name.c_str(),
+                     where.c_str());
+      const uint64_t fired = ctx->errorCount() - errors_before;
+      checker.expect(fired == 0, "%llu RTL assertion failures after a %s %s (messages above)",
+                     static_cast<unsigned long long>(fired), shape_name.c_str(), where.c_str());
+    };
+
+    checker.set_context("power-up, " + shape_name);
+    uint64_t errors_before = ctx->errorCount();
+    block.short_reset(shape);
+    block.idle(40);
+    resume_and_check(errors_before, "at power-up");
+
+    // A field trip in the making and latched: the reset comes this many cycles
+    // after the valid of the sample that completes the run.
+    for (int offset = 0; offset <= kudu_il::kTripLatency + 2; ++offset) {
+      const std::string where = std::to_string(offset) + " cycles after a field trip's sample";
+      checker.set_context(shape_name + ", " + where);
+      block.set_cfg(field);
+      block.boundary();
+      block.idle(3);
+      block.sample(amp, 0, 1000, 0, 1, kGap);
+      block.sample(-amp, 0, 1000, 0, 1, 1);
+      block.idle(offset);
+      errors_before = ctx->errorCount();
+      block.short_reset(shape);
+      resume_and_check(errors_before, where);
+    }
+    // A decay collapse with its ratio check in flight (samples 3 cycles apart).
+    for (int offset = 0; offset <= kudu_il::kTripLatency; ++offset) {
+      const std::string where = std::to_string(offset) + " cycles after a decay ratio hit";
+      checker.set_context(shape_name + ", " + where);
+      block.set_cfg(decay);
+      block.boundary();
+      block.idle(3);
+      block.sample(100000, 0, 0, 0, 2, 3);
+      block.sample(10000, 0, 0, 0, 3, 1);
+      block.idle(offset);
+      errors_before = ctx->errorCount();
+      block.short_reset(shape);
+      resume_and_check(errors_before, where);
+    }
+    // A clear releasing a trip whose condition has gone: the reset comes in the
+    // cycle after the release, with the clear still high.
+    {
+      const std::string where = "during a clear";
+      checker.set_context(shape_name + ", " + where);
+      block.idle(static_cast<int>(field.clear_quiet) + 2);
+      checker.expect(block.model_out().trip && block.model_out().gone, "the trip's condition has gone");
+      block.idle(1, true);
+      checker.expect(!block.model_out().trip, "the clear released the trip");
+      errors_before = ctx->errorCount();
+      block.short_reset(shape);
+      resume_and_check(errors_before, where);
+    }
+    // The cycle after a settings swap, with a trip latched from before.
+    {
+      const std::string where = "in the cycle after a boundary";
+      checker.set_context(shape_name + ", " + where);
+      block.set_cfg(decay);
+      block.boundary();
+      errors_before = ctx->errorCount();
+      block.short_reset(shape);
+      resume_and_check(errors_before, where);
+    }
+    std::printf("short resets, %s: %d resets, %llu RTL assertion failures\n", shape_name.c_str(), resets,
+                static_cast<unsigned long long>(ctx->errorCount() - shape_errors_before));
+  }
 }
 
 // Field limit: exactly at the limit hits, one below does not; runs of N-1 and N.
@@ -622,8 +810,14 @@ int main(int argc, char** argv) {
   checker.set_kind_cap(4);
   const uint64_t seed = kudu_unit::plusarg_u64(ctx.get(), "seed", 43);
   Bench bench(ctx.get(), checker, seed);
+  // The short-reset blocks, one per shape: Verilator adds models only at time zero.
+  std::vector<std::unique_ptr<Bench>> short_reset_blocks;
+  for (uint64_t index = 0; index < 4; ++index) {
+    short_reset_blocks.push_back(std::make_unique<Bench>(ctx.get(), checker, seed + 1000 + index));
+  }
 
-  // First: it needs the model's power-up state.
+  // First: they need the blocks' power-up state (the main block's is untouched).
+  case_short_resets(checker, ctx.get(), short_reset_blocks);
   case_one_edge_reset(bench, checker, ctx.get());
   case_field(bench, checker);
   case_drive(bench, checker);

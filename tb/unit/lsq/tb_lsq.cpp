@@ -1,9 +1,8 @@
 // Unit test of kudu_lsq against the bit-true model kudu_lsq::Model, cycle by
-// cycle: done_o, record_o and active_o in every cycle. Random pulse streams at
-// every range selection and both lags, full-length full-scale ranges for the
-// sum widths, more than 4,095 rows, windows at the ends and empty, aborts by
-// busy_i, boundary_i and mon_first_i, index gaps, overruns, a swap with a
-// sample in the boundary cycle, disabled pulses and reset in operation.
+// cycle (done_o, record_o, active_o): random pulse streams at every range and
+// lag, full-scale full-length ranges, over 4,095 rows, windows, aborts, index
+// gaps, overruns, a swap with a sample in the boundary cycle, disabled pulses,
+// short resets from random state and in operation, reset in operation.
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
@@ -33,6 +32,14 @@ constexpr int64_t kMax = (int64_t{1} << 17) - 1;
 constexpr int64_t kMin = -(int64_t{1} << 17);
 constexpr long kWatchdogCycles = 12000000;
 
+// The reset has no minimum width. Its shapes here, besides the plain reset
+// of a few cycles: rst_ni falls in the instant of a rising edge, either
+// evaluated just before the edge in that time step (released with the clock
+// still high) or in one evaluation with it (released after the falling edge);
+// a pulse between two edges that meets none. rst_ni low across exactly one
+// edge is a reset of one cycle.
+enum class ShortReset { kNone, kBeforeEdge, kWithEdge, kNoEdge };
+
 // What the stimulus does in one cycle.
 struct Event {
   bool has_sample = false;
@@ -41,6 +48,7 @@ struct Event {
   bool busy_set = false;  // busy_i changes to busy_level in this cycle
   bool busy_level = false;
   bool reset = false;     // rst_ni low through this cycle's edge
+  ShortReset short_reset = ShortReset::kNone;  // at this cycle's edge, or before it (kNoEdge)
   bool shadow_set = false;
   Cfg shadow;             // cfg_i from this cycle on (until the next shadow_set)
 };
@@ -178,6 +186,7 @@ class Harness {
       event.has_sample = true;
       event.sample = s;
       last_cycle = cursor;
+      last_sample_cycle = cursor;
       index += (chance(shape.gap_prob) ? 2 : 1);
       if (chance(shape.overrun_prob)) {
         cursor += uniform(1, kudu_lsq::kRowBusy + 2);
@@ -196,6 +205,7 @@ class Harness {
   // --- running --------------------------------------------------------------
   void run_plan() {
     const long end = plan_.empty() ? cursor : std::max(cursor, plan_.rbegin()->first) + 400;
+    last_sample_cycle = -1;
     for (long cyc = 0; cyc < end; ++cyc) {
       auto found = plan_.find(cyc);
       step(found == plan_.end() ? nullptr : &found->second);
@@ -204,6 +214,7 @@ class Harness {
     cursor = 20;
   }
 
+  long last_sample_cycle = -1;  // plan cycle of the latest sample placed by pulse()
   long dones = 0, aborted = 0, row_limits = 0, seq_errs = 0, overruns = 0, clips = 0, full_rows = 0;
   long rows_total = 0;
   int ranges_seen = 0;  // bit per range_sel echoed in a record with rows
@@ -211,6 +222,17 @@ class Harness {
  private:
   void step(const Event* event) {
     watchdog_.tick();
+    const ShortReset shape = event ? event->short_reset : ShortReset::kNone;
+    if (shape == ShortReset::kNoEdge) {
+      // Between the last edge and this cycle's: the pulse meets no edge.
+      kudu_unit::assert_reset(dut_.get());
+      check_reset_outputs("at once in a reset pulse between edges");
+      ctx_->timeInc(1);
+      kudu_unit::release_reset(dut_.get());
+      check_reset_outputs("after a reset pulse between edges");
+      model_.reset();
+      busy_ = false;
+    }
     if (event && event->shadow_set) shadow_ = event->shadow;
     if (event && event->busy_set) busy_ = event->busy_level;
     const bool in_reset = event && event->reset;
@@ -239,12 +261,44 @@ class Harness {
 
     if (in_reset) {
       kudu_unit::assert_reset(dut_.get());
-      check_reset_outputs();
+      check_reset_outputs("in reset");
       kudu_unit::clock_cycle(dut_.get());
       model_.reset();
       busy_ = false;
       dut_->busy_i = 0;
       kudu_unit::release_reset(dut_.get());
+      check_reset_outputs("after the release");
+      return;
+    }
+    if (shape == ShortReset::kBeforeEdge || shape == ShortReset::kWithEdge) {
+      dut_->eval();
+      ctx_->timeInc(5);
+      dut_->rst_ni = 0;
+      if (shape == ShortReset::kBeforeEdge) {
+        dut_->eval();
+        check_reset_outputs("at once when rst_ni falls at the edge");
+      }
+      dut_->clk_i = 1;
+      dut_->eval();
+      check_reset_outputs("after the edge rst_ni fell at");
+      if (shape == ShortReset::kBeforeEdge) {
+        ctx_->timeInc(2);
+        dut_->rst_ni = 1;
+        dut_->eval();
+        ctx_->timeInc(3);
+        dut_->clk_i = 0;
+        dut_->eval();
+      } else {
+        ctx_->timeInc(5);
+        dut_->clk_i = 0;
+        dut_->eval();
+        dut_->rst_ni = 1;
+        dut_->eval();
+      }
+      check_reset_outputs("after the release");
+      model_.reset();
+      busy_ = false;
+      dut_->busy_i = 0;
       return;
     }
 
@@ -254,10 +308,11 @@ class Harness {
     kudu_unit::clock_cycle(dut_.get());
   }
 
-  void check_reset_outputs() {
+  // Every output is reset to zero: no done, a zero record, the active set all zero.
+  void check_reset_outputs(const char* when) {
     bool zero = dut_->done_o == 0 && dut_->active_o == 0;
     for (int word = 0; word < kudu_lsq::kRecordWords; ++word) zero = zero && dut_->record_o[word] == 0;
-    checker_.expect(zero, "outputs not zero in reset");
+    checker_.expect(zero, "outputs not zero %s", when);
   }
 
   void compare(const kudu_lsq::CycleOut& want) {
@@ -302,6 +357,105 @@ class Harness {
   bool busy_ = false;
 };
 
+// Short resets, first in the run, from the random power-up state
+// (+verilator+rand+reset+2). Each shape runs at power-up on a block of its
+// own, so each starts from random state, and then in operation on that block,
+// at offsets from a pulse's latest sample that span its row in the datapath:
+// a record being formed (the pulse open, no last mark), and a close waiting for
+// its row, up to and past its done cycle (the last sample marked last). After
+// each reset no RTL assertion may fire, every output is zero, and the next
+// pulse, with its boundary in the first cycle after the release, matches the
+// model cycle by cycle to its done. The blocks stay alive to the end of the
+// run, so their coverage is written with the rest.
+void case_short_resets(VerilatedContext* ctx, kudu_unit::Checker& checker,
+                       std::vector<std::unique_ptr<Harness>>& blocks) {
+  struct Shape {
+    const char* name;
+    ShortReset shape;  // kNone: a reset of one cycle, low across exactly one edge
+  };
+  const Shape shapes[] = {{"reset falling at an edge, evaluated before it", ShortReset::kBeforeEdge},
+                          {"reset falling at an edge, evaluated with it", ShortReset::kWithEdge},
+                          {"reset across one edge", ShortReset::kNone},
+                          {"reset pulse meeting no edge", ShortReset::kNoEdge}};
+  // Offsets from the latest sample: the row's issue, multiply and accumulate
+  // stages, its end at RowBusy, and the done of a close at max(c + 3, r +
+  // RowBusy + 3) with c = r.
+  const long row_end = kudu_lsq::kRowBusy;
+  const long done_at = kudu_lsq::kRowBusy + kudu_lsq::kCloseToDone;
+  const long offsets[] = {0, 1, 2, 3, 4, 5, 6, 8, 10, 13, 20, 40, 70, row_end - 1, row_end, row_end + 1,
+                          done_at - 1, done_at, done_at + 1};
+  int index = 0;
+  for (const Shape& shape : shapes) {
+    Harness& block = *blocks[index++];
+    const uint64_t shape_errors_before = ctx->errorCount();
+    int resets = 0;
+    auto place_reset = [&](long cycle) {
+      if (shape.shape == ShortReset::kNone) {
+        block.at(cycle).reset = true;
+      } else {
+        block.at(cycle).short_reset = shape.shape;
+      }
+      ++resets;
+    };
+    // The pulse after a reset: its boundary in the first cycle after the
+    // release, a random enabled set, and a close by its last mark.
+    auto plan_next_pulse = [&](long reset_cycle) {
+      block.cursor = reset_cycle + 1;
+      Cfg cfg = block.random_cfg();
+      cfg.enable = true;
+      block.boundary(cfg);
+      Harness::PulseShape next;
+      next.fill = 4;
+      next.flat = 4;
+      next.decay = 4;
+      block.pulse(next);
+    };
+    auto run_and_check = [&](uint64_t errors_before, long dones_before, const std::string& where) {
+      block.run_plan();
+      checker.expect(block.dones > dones_before, "no record after the %s %s", shape.name, where.c_str());
+      const uint64_t fired = ctx->errorCount() - errors_before;
+      checker.expect(fired == 0, "%llu RTL assertion failures after a %s %s (messages above)",
+                     static_cast<unsigned long long>(fired), shape.name, where.c_str());
+    };
+
+    checker.set_context(std::string("power-up, ") + shape.name);
+    uint64_t errors_before = ctx->errorCount();
+    long dones_before = block.dones;
+    place_reset(0);
+    plan_next_pulse(0);
+    run_and_check(errors_before, dones_before, "at power-up");
+
+    for (int closing = 0; closing < 2; ++closing) {
+      for (long offset : offsets) {
+        const std::string where = std::to_string(offset) + " cycles after a sample of " +
+                                  (closing ? "a pulse closed by its last mark" : "an open pulse");
+        checker.set_context(std::string(shape.name) + ", " + where);
+        errors_before = ctx->errorCount();
+        dones_before = block.dones;
+        Cfg cfg = block.random_cfg();
+        cfg.enable = true;
+        cfg.range_sel = kudu_lsq::kRangeWindow;
+        cfg.win_start = 0;
+        cfg.win_len = 100;
+        block.boundary(cfg);
+        Harness::PulseShape pulse;
+        pulse.fill = 3;
+        pulse.flat = 3;
+        pulse.decay = 3;
+        pulse.last_mark = closing != 0;
+        pulse.busy_tail = -1;
+        block.pulse(pulse);
+        const long reset_cycle = block.last_sample_cycle + offset;
+        place_reset(reset_cycle);
+        plan_next_pulse(reset_cycle);
+        run_and_check(errors_before, dones_before, where);
+      }
+    }
+    std::printf("short resets, %s: %d resets, %llu RTL assertion failures\n", shape.name, resets,
+                static_cast<unsigned long long>(ctx->errorCount() - shape_errors_before));
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -313,6 +467,13 @@ int main(int argc, char** argv) {
   kudu_unit::Checker checker("unit_lsq" + std::string(kOrder == 2 ? "" : "_l" + std::to_string(kOrder)));
   checker.set_kind_cap(4);
   Harness h(ctx.get(), checker, seed);
+  // The short-reset blocks, one per shape: Verilator adds models only at time zero.
+  std::vector<std::unique_ptr<Harness>> short_reset_blocks;
+  for (uint64_t index = 0; index < 4; ++index) {
+    short_reset_blocks.push_back(std::make_unique<Harness>(ctx.get(), checker, seed + 1000 + index));
+  }
+  // First: it needs the blocks' power-up state.
+  case_short_resets(ctx.get(), checker, short_reset_blocks);
 
   // Start from reset with random initial state (+verilator+rand+reset+2).
   h.at(0).reset = true;

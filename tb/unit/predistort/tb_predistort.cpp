@@ -1,7 +1,8 @@
 // Unit test of kudu_predistort against kudu_pd::Predistort, cycle for cycle:
 // first and last entries, exact grid points, interpolation, clamp, a swap during
 // a pulse landing at the next boundary, bypass and identity, saturation and its
-// count, zero follow, reset in operation, random tables and inputs; latency.
+// count, zero follow, short resets at power-up and in operation, reset in
+// operation, random tables and inputs; latency.
 #include <algorithm>
 #include <cmath>
 #include <cstdint>
@@ -144,6 +145,96 @@ class Harness {
     in_cycles_.clear();
     kudu_unit::release_reset(dut_.get());
     compare();
+  }
+
+  // The reset has no minimum width. Its shapes here: rst_ni falls in the
+  // instant of a rising edge, either evaluated just before the edge in that
+  // time step (released with the clock still high) or in one evaluation with
+  // it (released after the falling edge); rst_ni low across exactly one rising
+  // edge; a pulse between two edges that meets none. Strobe, boundary, write
+  // and commit are low from the call on, the pins hold; every output must be
+  // at its reset value at once and after the release.
+  enum class ShortReset { kBeforeEdge, kWithEdge, kOneEdge, kNoEdge };
+  static const char* shape_name(ShortReset shape) {
+    switch (shape) {
+      case ShortReset::kBeforeEdge:
+        return "reset falling at an edge, evaluated before it";
+      case ShortReset::kWithEdge:
+        return "reset falling at an edge, evaluated with it";
+      case ShortReset::kOneEdge:
+        return "reset across one edge";
+      default:
+        return "reset pulse meeting no edge";
+    }
+  }
+  void short_reset(ShortReset shape) {
+    dut_->in_valid_i = 0;
+    dut_->boundary_i = 0;
+    dut_->tab_wr_valid_i = 0;
+    dut_->tab_commit_i = 0;
+    switch (shape) {
+      case ShortReset::kBeforeEdge:
+        watchdog_.tick();
+        ctx_->timeInc(5);
+        dut_->rst_ni = 0;
+        dut_->eval();
+        expect_reset_state("outputs at their reset values at once when rst_ni falls at the edge");
+        dut_->clk_i = 1;
+        dut_->eval();
+        expect_reset_state("outputs at their reset values after the edge in reset");
+        ctx_->timeInc(2);
+        dut_->rst_ni = 1;
+        dut_->eval();
+        ctx_->timeInc(3);
+        dut_->clk_i = 0;
+        dut_->eval();
+        ++cycle_;
+        break;
+      case ShortReset::kWithEdge:
+        watchdog_.tick();
+        ctx_->timeInc(5);
+        dut_->rst_ni = 0;
+        dut_->clk_i = 1;
+        dut_->eval();
+        expect_reset_state("outputs at their reset values after the edge rst_ni fell at");
+        ctx_->timeInc(5);
+        dut_->clk_i = 0;
+        dut_->eval();
+        dut_->rst_ni = 1;
+        dut_->eval();
+        ++cycle_;
+        break;
+      case ShortReset::kOneEdge:
+        kudu_unit::reset_cycles(dut_.get(), 1, [&](int edge) {
+          if (edge > 0) watchdog_.tick();
+          expect_reset_state(edge == 0 ? "outputs at their reset values at once in reset"
+                                       : "outputs at their reset values after the edge in reset");
+        });
+        ++cycle_;
+        break;
+      case ShortReset::kNoEdge:
+        dut_->rst_ni = 0;
+        dut_->eval();
+        expect_reset_state("outputs at their reset values at once in a pulse between edges");
+        ctx_->timeInc(1);
+        dut_->rst_ni = 1;
+        dut_->eval();
+        break;
+    }
+    expect_reset_state("outputs at their reset values after the release");
+    model_.reset();
+    in_cycles_.clear();
+    compare();
+  }
+
+  // The reset values: output zero and not valid, no saturation (section 5.5),
+  // sticky flag and count zero, bank A active, no swap pending, no table valid
+  // (section 7).
+  void expect_reset_state(const char* what) {
+    checker_.expect(!dut_->out_valid_o && dut_->out_i_o == 0 && dut_->out_q_o == 0 && !dut_->sat_o &&
+                        !dut_->sat_sticky_o && dut_->sat_count_o == 0 && !dut_->active_bank_o &&
+                        !dut_->swap_pending_o && !dut_->table_valid_o,
+                    "%s", what);
   }
 
   void power_up() {
@@ -325,6 +416,77 @@ void check_position_corners(kudu_unit::Checker& checker) {
   checker.expect(kudu_pd::position(max_sq, params).clamped, "full scale clamps");
 }
 
+// Short resets, first in the run, from the random power-up state
+// (+verilator+rand+reset+2). Each shape of Harness::short_reset runs at
+// power-up on a block of its own, so each starts from random state, and then
+// in operation on that block: bank B swapped in (table valid), a second table
+// committed with its swap pending, saturated samples counted, and a sample in
+// flight at every stage from its strobe to its output. After each reset no
+// RTL assertion may fire, every output is at its reset value, and the traffic
+// that follows (a pass-through sample, a table written, committed and swapped
+// in, corrected samples) matches the model cycle by cycle. The blocks stay
+// alive to the end of the run, so their coverage is written with the rest.
+void case_short_resets(VerilatedContext* ctx, kudu_unit::Checker& checker,
+                       std::vector<std::unique_ptr<Harness>>& blocks) {
+  using Shape = Harness::ShortReset;
+  const Shape shapes[] = {Shape::kBeforeEdge, Shape::kWithEdge, Shape::kOneEdge, Shape::kNoEdge};
+  constexpr int kShapes = 4;
+  for (int index = 0; index < kShapes; ++index) {
+    const Shape shape = shapes[index];
+    Harness& block = *blocks[index];
+    auto& rng = block.rng();
+    const std::string shape_name = Harness::shape_name(shape);
+    const uint64_t shape_errors_before = ctx->errorCount();
+    const Table saturating = constant_table({kMax, kMax / 3});
+    const Table smooth = smooth_table(0.9, 0.2, -0.3);
+    // The traffic after a reset, against the model; then no assertion may have
+    // fired since the reset began.
+    auto resume_and_check = [&](uint64_t errors_before, const std::string& where) {
+      block.set_cfg_bypass(false);
+      const Pair u = random_drive(rng);
+      block.sample(u);
+      block.drain();
+      checker.expect(block.last().in == u && block.last().delivered == u && block.last().bypass,
+                     "the first sample after the reset passes through (no table valid)");
+      block.write_table(smooth);
+      block.boundary();
+      for (int count = 0; count < 8; ++count) {
+        block.sample(random_drive(rng));
+        block.idle(static_cast<int>(rng() % kPulseSpacing));
+      }
+      block.drain();
+      checker.expect(block.model().out().table_valid && !block.last().bypass,
+                     "a table swapped in after the reset corrects the drive");
+      const uint64_t fired = ctx->errorCount() - errors_before;
+      checker.expect(fired == 0, "%llu RTL assertion failures after a %s %s (messages above)",
+                     static_cast<unsigned long long>(fired), shape_name.c_str(), where.c_str());
+    };
+
+    checker.set_context("power-up, " + shape_name);
+    uint64_t errors_before = ctx->errorCount();
+    block.short_reset(shape);
+    resume_and_check(errors_before, "at power-up");
+
+    for (int offset = 0; offset <= kudu_pd::kLatency; ++offset) {
+      const std::string where = std::to_string(offset) + " cycles after a strobe";
+      checker.set_context(shape_name + ", " + where);
+      block.write_table(saturating);
+      block.boundary();
+      for (int count = 0; count < 3; ++count) block.sample({(count & 1) ? kMax : kMin, 90000});
+      block.write_table(smooth);  // committed: its swap is pending
+      block.expect(block.model().out().swap_pending && block.model().out().sat_count > 0,
+                   "before the reset a swap is pending and saturated samples are counted");
+      block.sample(random_drive(rng));
+      block.idle(offset);
+      errors_before = ctx->errorCount();
+      block.short_reset(shape);
+      resume_and_check(errors_before, where);
+    }
+    std::printf("short resets, %s: %d resets, %llu RTL assertion failures\n", shape_name.c_str(),
+                kudu_pd::kLatency + 2, static_cast<unsigned long long>(ctx->errorCount() - shape_errors_before));
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -337,8 +499,15 @@ int main(int argc, char** argv) {
   const uint64_t seed = kudu_unit::plusarg_u64(ctx.get(), "+seed", 0x9d15u);
   Harness h(ctx.get(), checker, seed);
   auto& rng = h.rng();
+  // The short-reset blocks, one per shape: Verilator adds models only at time zero.
+  std::vector<std::unique_ptr<Harness>> short_reset_blocks;
+  for (uint64_t index = 0; index < 4; ++index) {
+    short_reset_blocks.push_back(std::make_unique<Harness>(ctx.get(), checker, seed + 1000 + index));
+  }
 
   check_position_corners(checker);
+  // First: it needs the blocks' power-up state.
+  case_short_resets(ctx.get(), checker, short_reset_blocks);
   h.power_up();
 
   // --- After reset: no table yet, so every sample passes through bit for bit.

@@ -1,13 +1,15 @@
 // Unit test of kudu_vsum against the bit-true model kudu_vsum::Model, cycle by
 // cycle: random coefficients, offsets and inputs, channel enables, saturation
 // corners, the sticky flag and counter, mid-stream swaps at the boundary,
-// reset in operation, close strobes; measures strobe to output.
+// short resets at power-up and in operation, reset in operation, close
+// strobes; measures strobe to output.
 #include <cstdint>
 #include <cstdio>
 #include <deque>
 #include <memory>
 #include <random>
 #include <string>
+#include <vector>
 
 #include "Vkudu_vsum.h"
 #include "kudu_vsum_model.h"
@@ -195,13 +197,95 @@ class Harness {
       if (edge > 0) watchdog_.tick();
       expect_all_zero(edge == 0 ? "outputs zero at once in reset" : "outputs zero in reset");
     });
+    forget();
+    now_ += cycles;
+  }
+
+  // The reset has no minimum width. Its shapes here: rst_ni falls in the
+  // instant of a rising edge, either evaluated just before the edge in that
+  // time step (released with the clock still high) or in one evaluation with
+  // it (released after the falling edge); rst_ni low across exactly one rising
+  // edge; a pulse between two edges that meets none. Strobe, boundary and
+  // clear are low from the call on; the outputs must be zero at once and stay
+  // zero until a sample comes out.
+  enum class ShortReset { kBeforeEdge, kWithEdge, kOneEdge, kNoEdge };
+  static const char* shape_name(ShortReset shape) {
+    switch (shape) {
+      case ShortReset::kBeforeEdge:
+        return "reset falling at an edge, evaluated before it";
+      case ShortReset::kWithEdge:
+        return "reset falling at an edge, evaluated with it";
+      case ShortReset::kOneEdge:
+        return "reset across one edge";
+      default:
+        return "reset pulse meeting no edge";
+    }
+  }
+  void short_reset(ShortReset shape) {
+    dut_->strobe_i = 0;
+    dut_->boundary_i = 0;
+    dut_->sat_clear_i = 0;
+    switch (shape) {
+      case ShortReset::kBeforeEdge:
+        watchdog_.tick();
+        ctx_->timeInc(5);
+        dut_->rst_ni = 0;
+        dut_->eval();
+        expect_all_zero("outputs zero at once when rst_ni falls at the edge");
+        dut_->clk_i = 1;
+        dut_->eval();
+        expect_all_zero("outputs zero after the edge in reset");
+        ctx_->timeInc(2);
+        dut_->rst_ni = 1;
+        dut_->eval();
+        ctx_->timeInc(3);
+        dut_->clk_i = 0;
+        dut_->eval();
+        ++now_;
+        break;
+      case ShortReset::kWithEdge:
+        watchdog_.tick();
+        ctx_->timeInc(5);
+        dut_->rst_ni = 0;
+        dut_->clk_i = 1;
+        dut_->eval();
+        expect_all_zero("outputs zero after the edge rst_ni fell at");
+        ctx_->timeInc(5);
+        dut_->clk_i = 0;
+        dut_->eval();
+        dut_->rst_ni = 1;
+        dut_->eval();
+        ++now_;
+        break;
+      case ShortReset::kOneEdge:
+        kudu_unit::reset_cycles(dut_.get(), 1, [&](int edge) {
+          if (edge > 0) watchdog_.tick();
+          expect_all_zero(edge == 0 ? "outputs zero at once in reset" : "outputs zero after the edge in reset");
+        });
+        ++now_;
+        break;
+      case ShortReset::kNoEdge:
+        dut_->rst_ni = 0;
+        dut_->eval();
+        expect_all_zero("outputs zero at once in a pulse between edges");
+        ctx_->timeInc(1);
+        dut_->rst_ni = 1;
+        dut_->eval();
+        break;
+    }
+    expect_all_zero("outputs zero after the release");
+    forget();
+  }
+
+  // The model side of a reset: phase, history, active set, flag and count
+  // zero; samples in flight are dropped, and the next strobe may come at once.
+  void forget() {
     model_.reset();
     pending_.clear();
     strobes_.clear();
     shown_ = Sample{};
     shown_valid_ = false;
     last_strobe_ = -1;
-    now_ += cycles;
   }
 
   // --- checks -------------------------------------------------------------
@@ -313,6 +397,73 @@ class Harness {
   bool checking_ = true;
 };
 
+// Short resets, first in the run, from the random power-up state
+// (+verilator+rand+reset+2). Each shape of Harness::short_reset runs at
+// power-up on a block of its own, so each starts from random state, and then
+// in operation on that block: a sample in flight at every stage from its
+// strobe to its output, a set swapped in at that strobe, the saturation flag
+// and count set. After each reset no RTL assertion may fire, the outputs are
+// zero (the reset state of the specification), and the traffic that follows
+// (a strobe in the first cycle after the release, a new set, random samples)
+// matches the model cycle by cycle. The blocks stay alive to the end of the
+// run, so their coverage is written with the rest.
+void case_short_resets(VerilatedContext* ctx, kudu_unit::Checker& checker, uint64_t seed,
+                       std::vector<std::unique_ptr<Harness>>& blocks) {
+  using Shape = Harness::ShortReset;
+  const Shape shapes[] = {Shape::kBeforeEdge, Shape::kWithEdge, Shape::kOneEdge, Shape::kNoEdge};
+  constexpr int kShapes = 4;
+  // Verilator adds models only at time zero: all blocks first.
+  for (int index = 0; index < kShapes; ++index) {
+    blocks.push_back(std::make_unique<Harness>(ctx, checker, seed + 1000 + static_cast<uint64_t>(index)));
+  }
+  for (int index = 0; index < kShapes; ++index) {
+    const Shape shape = shapes[index];
+    Harness& block = *blocks[index];
+    const std::string shape_name = Harness::shape_name(shape);
+    // The traffic after a reset, against the model; then no assertion may have
+    // fired since the reset began.
+    auto resume_and_check = [&](uint64_t errors_before, const std::string& where) {
+      block.random_sample(block.random_gap());
+      block.boundary_now(block.random_set(0xFF));
+      for (int count = 0; count < 6; ++count) block.random_sample(block.random_gap());
+      block.idle(kudu_vsum::kLatency + 2);
+      const uint64_t fired = ctx->errorCount() - errors_before;
+      checker.expect(fired == 0, "%llu RTL assertion failures after a %s %s (messages above)",
+                     static_cast<unsigned long long>(fired), shape_name.c_str(), where.c_str());
+    };
+
+    const uint64_t shape_errors_before = ctx->errorCount();
+    checker.set_context("power-up, " + shape_name);
+    uint64_t errors_before = ctx->errorCount();
+    block.short_reset(shape);
+    resume_and_check(errors_before, "at power-up");
+
+    Set big = block.random_set(0xFF);
+    for (int c = 0; c < kNumCh; ++c) big.coef[c] = {kCoefMax, kCoefMax};
+    int64_t full[kNumCh];
+    for (int c = 0; c < kNumCh; ++c) full[c] = kMax;
+    for (int offset = 0; offset <= kudu_vsum::kLatency; ++offset) {
+      const std::string where = std::to_string(offset) + " cycles after a strobe";
+      checker.set_context(shape_name + ", " + where);
+      block.boundary_now(big);
+      block.sample(full, kudu_vsum::kMinStrobeGap);  // saturates: flag and count set
+      block.random_sample(block.random_gap());
+      block.shadow() = block.random_set(0xFF);
+      Harness::In in;
+      in.strobe = true;
+      in.boundary = true;  // the new set applies to this strobe
+      for (int c = 0; c < kNumCh; ++c) in.x[c] = block.uniform(kMin, kMax);
+      block.cycle(in);
+      block.idle(offset);
+      errors_before = ctx->errorCount();
+      block.short_reset(shape);
+      resume_and_check(errors_before, where);
+    }
+    std::printf("short resets, %s: %d resets, %llu RTL assertion failures\n", shape_name.c_str(),
+                kudu_vsum::kLatency + 2, static_cast<unsigned long long>(ctx->errorCount() - shape_errors_before));
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -324,6 +475,10 @@ int main(int argc, char** argv) {
   checker.set_kind_cap(4);
   const uint64_t seed = kudu_unit::plusarg_u64(ctx.get(), "seed", 41);
   Harness bench(ctx.get(), checker, seed);
+
+  // First: it needs the blocks' power-up state.
+  std::vector<std::unique_ptr<Harness>> short_reset_blocks;
+  case_short_resets(ctx.get(), checker, seed, short_reset_blocks);
 
   // Out of reset from random initial state.
   bench.reset(4);
