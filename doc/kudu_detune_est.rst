@@ -151,7 +151,9 @@ for L = 2 (section 11.1): program ``fit_skip`` at least that.
 Double buffer. ``cfg_i`` is the shadow set; the host may change it at any
 time. The active set (``cfg_active_o``) is loaded from ``cfg_i`` in the cycle
 of ``boundary_i`` (visible from the next cycle) and once in the first clock
-cycle after reset; it changes at no other time. An accepted sample takes the
+cycle after reset (all zero in that cycle, the loaded set visible from the
+next: a sample in the first cycle after the release runs on the zero set); it
+changes at no other time. An accepted sample takes the
 active set of its ``mon_valid_i`` cycle c0 and keeps it through its whole
 processing, so a swap never mixes two sets within one sample, and with the
 boundary tied to ``busy_o`` never within one pulse.
