@@ -12,7 +12,8 @@ FORMAL_PROOFS := fifo-control fifo-order axi_master prefetch-bl8 prefetch-bl16 s
   top-drive top-set top-count top-drive500 top-set500 top-count500
 FORMAL_WITNESSES := top-witness_drive top-witness_abort top-witness_load top-witness_done
 FORMAL_RUNS := $(FORMAL_PROOFS) $(FORMAL_WITNESSES)
-FORMAL_JOBS ?= 4
+# One proof per core, at most four (each engine runs on one core).
+FORMAL_JOBS ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
 FORMAL_TIMEOUT ?= 600
 FORMAL_RESULTS = $(addprefix $(FORMAL_OUT)/,$(addsuffix .result,$(FORMAL_RUNS)))
 

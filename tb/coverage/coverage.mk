@@ -4,7 +4,9 @@
 # (tb/coverage/cov_report.py), per file and per top. Read after the Makefile
 # defines BIN_<bin>.
 COV_DIR := $(BUILD)/cov
-COV_JOBS ?= 8
+# One coverage build or run per core, so a run's wall clock does not grow with
+# the machine's core count against COV_RUN_TIMEOUT.
+COV_JOBS ?= $(shell nproc)
 COV_LINE_MIN ?= 90
 COV_BRANCH_MIN ?= 90
 COV_RUN_TIMEOUT ?= 900

@@ -1,6 +1,7 @@
 # make mutants: the one-line faults of tests/mutants/mutants.tsv, each applied to its own
 # copy of the repository under $(BUILD)/mutants/ and run against its named test run.
-MUTANT_JOBS ?= 4
+# One mutant copy per core, at most four (each builds and runs its own binary).
+MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
 # Wall clock per build, run or eqy proof; the longest proof (C01) takes about 12 minutes.
 MUTANT_TIMEOUT ?= 1800
 MUTANTS ?=
