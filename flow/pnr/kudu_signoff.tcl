@@ -38,9 +38,9 @@ foreach line [split [read $report_file] "\n"] {
 close $report_file
 puts "KUDU constraint_issues $constraint_issues"
 
-proc kudu_worst_slack { scene delay } {
+proc kudu_worst_slack { scene delay args } {
   set worst ""
-  foreach path_end [find_timing_paths -path_delay $delay -scenes [get_scenes $scene]] {
+  foreach path_end [find_timing_paths -path_delay $delay -scenes [get_scenes $scene] {*}$args] {
     set slack [$path_end slack]
     if { $worst == "" || $slack < $worst } {
       set worst $slack
@@ -52,9 +52,33 @@ proc kudu_worst_slack { scene delay } {
   return [sta::format_time $worst 3]
 }
 
+# Port hold: without a -min delay the -max one also bounds hold, and a port hold check passes
+# by that margin whatever the logic. The final SDC must give every data input and every output
+# a -min delay; the worst hold slack from the inputs and to the outputs is shown on its own.
+set kudu_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
+set sdc_file [open $::env(RESULTS_DIR)/$kudu_sdc]
+set sdc_text [read $sdc_file]
+close $sdc_file
+foreach {kind ports} [list input $kudu_inputs output [all_outputs]] {
+  set min_ports [dict create]
+  set pattern [format {^set_%s_delay .* -min .*\[get_ports \{([^\}]*)\}\]} $kind]
+  foreach {line names} [regexp -all -inline -line $pattern $sdc_text] {
+    foreach name $names {
+      dict set min_ports $name 1
+    }
+  }
+  set with_min 0
+  foreach port $ports {
+    incr with_min [dict exists $min_ports [get_full_name $port]]
+  }
+  puts "KUDU port_min_delay $kind $with_min of [llength $ports]"
+}
+
 foreach scene $::env(CORNERS) {
   puts "KUDU slack $scene setup [kudu_worst_slack $scene max]"
   puts "KUDU slack $scene hold [kudu_worst_slack $scene min]"
+  puts "KUDU port_hold $scene inputs [kudu_worst_slack $scene min -from $kudu_inputs]"
+  puts "KUDU port_hold $scene outputs [kudu_worst_slack $scene min -to [all_outputs]]"
   # The worst paths of each kind, kept in the log for whoever has to fix them.
   foreach delay {max min} {
     puts "KUDU paths $scene $delay"

@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Verdict on a finished layout, from the flow's metrics and the sign-off script's log: every net
 routed, no router DRC violation, setup and hold slack non-negative at WC and BC on the stated
-clock with every port constrained. A missing report or figure is a failure, never a pass."""
+clock with every port constrained, -min port delays included, and hold met at the ports. A
+missing report or figure is a failure, never a pass."""
 import json
 import re
 import sys
@@ -88,6 +89,24 @@ for corner in CORNERS:
         slack[corner, check] = float(found.group(1))
         if slack[corner, check] < 0:
             problems.append(f"negative {check} slack at {corner}: {found.group(1)} ps")
+# Port hold: every data input and output has a -min delay in the final SDC (else the -max one
+# bounds hold too and the check cannot fail), and the paths from and to the ports meet hold.
+for kind in ("input", "output"):
+    found = re.search(rf"^KUDU port_min_delay {kind} (\d+) of (\d+)$", signoff, re.M)
+    if found is None or int(found.group(2)) == 0:
+        problems.append(f"no count of {kind} ports with a -min delay")
+    elif found.group(1) != found.group(2):
+        problems.append(f"{kind} ports with a -min delay in the final SDC: "
+                        f"{found.group(1)} of {found.group(2)}")
+for corner in CORNERS:
+    for ports in ("inputs", "outputs"):
+        found = re.search(rf"^KUDU port_hold {corner} {ports} (-?[0-9.]+)$", signoff, re.M)
+        if found is None:
+            problems.append(f"no hold slack figure for the {ports} at {corner}")
+            continue
+        slack[corner, ports] = float(found.group(1))
+        if slack[corner, ports] < 0:
+            problems.append(f"negative hold slack of the {ports} at {corner}: {found.group(1)} ps")
 nets = re.search(r"^KUDU nets signal (\d+) unrouted (\d+)$", signoff, re.M)
 unrouted = None
 if nets is None or int(nets.group(1)) == 0:
@@ -110,6 +129,10 @@ print(
         shown(slack.get(("WC", "setup"))), shown(slack.get(("BC", "setup"))),
         shown(slack.get(("WC", "hold"))), shown(slack.get(("BC", "hold"))), shown(drc),
         shown(unrouted), shown(grt_overflow), shown(antenna), shown(cells), shown(area)))
+print("MEASURED pnr_port_hold_in_wc={} pnr_port_hold_out_wc={} pnr_port_hold_in_bc={} "
+      "pnr_port_hold_out_bc={} (ps)".format(*(shown(slack.get((corner, ports)))
+                                              for corner in CORNERS
+                                              for ports in ("inputs", "outputs"))))
 for problem in problems:
     print(f"ERROR {problem}")
 print(f"RESULT pnr_layout {'FAIL' if problems else 'PASS'}: {len(problems)} problems")
