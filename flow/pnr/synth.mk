@@ -1,10 +1,13 @@
-# make synth-<top>: the stock OpenROAD flow on ASAP7 through floorplan (synthesis, then timing
-# at 2,000 ps with the top's constraints) for a companion top with flow/<top>/config.mk, in a
-# folder outside the repository. Prints cells, area and worst slack from the flow's metrics;
-# a negative setup or hold slack, or a missing metric, fails the target.
+# make synth-<top>: the stock OpenROAD flow on ASAP7 through clock-tree synthesis (synthesis,
+# placement, the clock tree and its hold repair, then timing at 2,000 ps with the top's
+# constraints on placement-estimated wires) for a companion top with flow/<top>/config.mk, in
+# a folder outside the repository. Before the clock tree no hold repair has run and the reset
+# is unbuffered, so port hold with real -min delays is judged only from this step on. Prints
+# cells, area and worst slack from the flow's metrics; a negative setup or hold slack, or a
+# missing metric, fails the target.
 SYNTH_DIR ?= /tmp/kudu-synth
 SYNTH_CORES ?= 2
-SYNTH_STEP ?= floorplan
+SYNTH_STEP ?= cts
 SYNTH_TOPS := $(patsubst flow/%/config.mk,%,$(wildcard flow/kudu_*/config.mk))
 
 .PHONY: $(addprefix synth-,$(SYNTH_TOPS))
@@ -21,8 +24,8 @@ synth-$(1): pnr-tools
 	  > $(SYNTH_DIR)/$(1)/flow.log 2>&1 || { tail -n 30 $(SYNTH_DIR)/$(1)/flow.log; exit 1; }
 	@python3 -c 'import json, sys; \
 	  m = json.load(open(sys.argv[1])); \
-	  keys = ["floorplan__design__instance__count__stdcell", "floorplan__design__instance__area", \
-	          "floorplan__timing__setup__ws", "floorplan__timing__hold__ws"]; \
+	  keys = ["cts__design__instance__count__stdcell", "cts__design__instance__area", \
+	          "cts__timing__setup__ws", "cts__timing__hold__ws"]; \
 	  missing = [k for k in keys if k not in m]; \
 	  missing and sys.exit("synth: metrics missing: " + ", ".join(missing)); \
 	  setup, hold = m[keys[2]], m[keys[3]]; \
@@ -31,8 +34,8 @@ synth-$(1): pnr-tools
 	  print("MEASURED $(1)_setup_ws_ps=%.1f" % setup); \
 	  print("MEASURED $(1)_hold_ws_ps=%.1f" % hold); \
 	  ok = setup >= 0 and hold >= 0; \
-	  print("RESULT synth-$(1) %s: floorplan timing at 2000 ps" % ("PASS" if ok else "FAIL")); \
+	  print("RESULT synth-$(1) %s: timing after clock-tree synthesis at 2000 ps" % ("PASS" if ok else "FAIL")); \
 	  sys.exit(0 if ok else 1)' \
-	  $(SYNTH_DIR)/$(1)/work/logs/asap7/$(1)/base/2_1_floorplan.json
+	  $(SYNTH_DIR)/$(1)/work/logs/asap7/$(1)/base/4_1_cts.json
 endef
 $(foreach top,$(SYNTH_TOPS),$(eval $(call synth_rule,$(top))))
