@@ -10,10 +10,13 @@ TOPS := $(patsubst rtl/%.f,%,$(wildcard rtl/kudu_*.f))
 RST_SOURCES := $(wildcard doc/*.rst tb/coverage/*.rst tests/cases/*.rst)
 SV_SOURCES := $(wildcard rtl/*.sv tb/*/*.sv tb/*/*/*.sv flow/*/*.sv tests/*/*.sv)
 
-# Verilator builds for tests: assertions on, random initial state, no -march.
+# Verilator builds for tests: assertions on, random initial state, no -march. No loop
+# vectorization: gcc 12 at -O2 stored a wide $past copy of bench_lsq's coverage build with
+# 16-byte aligned vector moves (movaps) to a model member that is only 8-byte aligned, and
+# the run crashed; scalar code has no such alignment assumption.
 VFLAGS_TEST := --cc --exe --build --assert --no-timing -O2 \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-  -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/tb/model -I$(CURDIR)/tb/top -I$(CURDIR)/tb/unit -I$(CURDIR)/tb/coverage" \
+  -CFLAGS "-O2 -fno-tree-vectorize -std=c++17 -I$(CURDIR)/tb/model -I$(CURDIR)/tb/top -I$(CURDIR)/tb/unit -I$(CURDIR)/tb/coverage" \
   -j $(VJOBS)
 
 # Each test fragment adds to TESTS (Verilator binaries), RUNS (test runs) and

@@ -578,6 +578,11 @@ void settle(Bench& bench) {
 // ---------------------------------------------------------------------------
 int case_trigger_held(VerilatedContext* ctx, Verdict& verdict, uint32_t seed) {
   Bench bench(ctx, verdict, seed);
+  // The coverage counters live in the model: write them before the bench (and its model)
+  // goes, on every way out of this function (declared after it, so destroyed first).
+  struct CoverageWriter {
+    ~CoverageWriter() { kudu_cov::write(); }
+  } coverage_writer;
   const bool slow = bench.div() >= 500;
   // At the default divider a pulse of five samples keeps the run short.
   const PulseShape shape = slow ? PulseShape{2, 1, 2, 2} : PulseShape{3, 2, 3, 3};
