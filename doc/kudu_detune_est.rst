@@ -619,20 +619,26 @@ run                      figures
 13. Implementation
 ==================
 
-``make synth-kudu_detune_est`` (stock OpenROAD flow on ASAP7 through
-floorplan, ``flow/kudu_detune_est/config.mk`` and ``constraint.sdc``: a
-2,000 ps clock, a fifth of the period as input and output delay on every port):
+``make synth-kudu_detune_est``: the stock OpenROAD flow on ASAP7 with
+``flow/kudu_detune_est/config.mk`` and ``constraint.sdc`` (2,000 ps clock;
+every port has ``-max`` 400 ps, inputs ``-min`` 0, outputs ``-min`` −30 ps),
+run outside the repository through clock-tree synthesis and its hold repair,
+and timed on placement-estimated wires at the WC (slow) and BC (fast)
+corners:
 
 =====================  ==========================================================
-figure                 value (step ``2_1_floorplan``)
+figure                 value after clock-tree synthesis and hold repair
 =====================  ==========================================================
-standard cells         37,353
-cell area              4,792 µm²
-worst setup slack      +330 ps (WC; the hyperbolic run's add stage, a 42-bit add)
-worst hold slack       +31 ps (BC)
+standard cells         40,237 (2,202 of them hold buffers; 35,554 after synthesis)
+cell area              5,069.7 µm² at 43 % utilization (4,713.7 µm² after synthesis)
+worst setup slack      +129.5 ps (WC; the circular run's add stage, a 42-bit add)
+worst hold slack       +0.02 ps (BC; input port ``cfg_i[19]`` into ``cfg_active_o``)
 =====================  ==========================================================
 
-Placement and routing were not run. Before placement the flow times data pins
-only (resets are not yet buffered) and estimates no wire load, so the slack
-will shrink in layout; the widest stage holds one 42-bit add behind flops.
+The widest stage holds one 42-bit add behind flops. The setup path starts at
+the circular run's direction flop and ends in its angle register ``z_q``, a
+data path of 1.86 ns. The hold repair pads the port paths only to zero
+margin, so the worst hold sits just above zero. The other corners, from
+OpenSTA on the clock-tree database, are setup +1,110 ps at BC and hold
++67 ps at WC. Output ports hold by at least 217 ps. Routing was not run.
 

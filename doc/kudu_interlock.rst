@@ -413,25 +413,34 @@ flow of section 13.
 13. Implementation figures
 ==========================
 
-Stock OpenROAD flow on ASAP7, ``flow/kudu_interlock/config.mk`` and
-``constraint.sdc``: 2,000 ps clock, 400 ps input and output delay on every
-port, corners WC and BC. Run to placement (``floorplan`` then ``place``);
-clock tree, routing and sign-off were not run.
+``make synth-kudu_interlock``: the stock OpenROAD flow on ASAP7 with
+``flow/kudu_interlock/config.mk`` and ``constraint.sdc`` (2,000 ps clock;
+every port has ``-max`` 400 ps, inputs ``-min`` 0, outputs ``-min`` −30 ps),
+run outside the repository through clock-tree synthesis and its hold repair,
+and timed on placement-estimated wires at the WC (slow) and BC (fast)
+corners.
 
 =====================================  =========================================================
 figure                                 value
 =====================================  =========================================================
 cells after synthesis                  19,207 (2,475 µm²; 1,276 flops, 416 of them reset,
                                        19 % of the area)
-instances after placement              20,665 (2,528 µm², 41 % utilization)
-worst setup slack, floorplan (WC)      +265 ps
-worst setup slack, placement (WC/BC)   +99 ps / +883 ps (placement parasitics, ideal clock)
-worst hold slack, placement (WC/BC)    +68 ps / +31 ps (ideal clock)
-critical path                          ``mon_v_q_i`` port (400 ps input delay) through the
-                                       first-stage half product of ``kudu_mul`` to its flop
+cells after clock-tree synthesis       24,335 (2,837.6 µm², 46 % utilization), 3,507 of
+                                       them hold buffers
+worst setup slack                      +66.8 ps (WC)
+worst hold slack                       +0.1 ps (BC; input port ``mon_index_i[15]`` into
+                                       ``index_q``)
+critical path                          ``mon_u_q_i[0]`` port (400 ps input delay), eight hold
+                                       buffers and its input buffer (344 ps), the first-stage
+                                       half product of ``kudu_mul`` to its flop
 =====================================  =========================================================
 
 The compare stage (c3: 36-bit compares, run counters, priority, latch) is not
 on the critical path. The tightest stage is the multiplier's first stage fed
-straight from the monitor pins; registering the pins first would cost one
-cycle of the 4.
+straight from the monitor pins. The hold buffers that the port's ``-min`` 0
+needs there take most of its slack. The worst path between flops has
++320.7 ps. Registering the pins first would cost one cycle of the 4. The
+hold repair pads only to zero margin, so the worst hold sits just above zero.
+The other corners, from OpenSTA on the clock-tree database, are setup
++897 ps at BC and hold +56 ps at WC. Output ports hold by at least 159 ps.
+Routing and sign-off were not run.

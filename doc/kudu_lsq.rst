@@ -525,22 +525,30 @@ formal ``lsq``     ``record_o`` changes only in a cycle with ``done_o``; the act
 10. Implementation figures
 ==========================
 
-``make synth-kudu_lsq SYNTH_DIR=/work/flow-lsq``: the stock OpenROAD flow on
-ASAP7 through floorplan, ``flow/kudu_lsq/config.mk`` and ``constraint.sdc``
-(2,000 ps clock, a fifth of the period as input and output delay on every
-port), ``POLY_ORDER`` = 2. Timing at floorplan has an ideal clock and no wires.
+``make synth-kudu_lsq``: the stock OpenROAD flow on ASAP7 with
+``flow/kudu_lsq/config.mk`` and ``constraint.sdc`` (2,000 ps clock; every
+port has ``-max`` 400 ps, inputs ``-min`` 0, outputs ``-min`` −30 ps),
+``POLY_ORDER`` = 2, run outside the repository through clock-tree synthesis
+and its hold repair, and timed on placement-estimated wires at the WC (slow)
+and BC (fast) corners.
 
-==========================  ==============  ==============  ====================
-step (ORFS)                 setup WC        setup BC        hold WC / BC
-==========================  ==============  ==============  ====================
-floorplan                   +682.7 ps       +1,375.0 ps     +67.2 / +30.8 ps
-==========================  ==============  ==============  ====================
+==========================  =========  ==========  ================  ==============
+step                        cells      area µm²    worst setup       worst hold
+==========================  =========  ==========  ================  ==============
+synthesis                   24,176     3,326.7     —                 —
+clock-tree synthesis        29,516     3,707.8     +421.1 ps (WC)    +0.3 ps (BC)
+==========================  =========  ==========  ================  ==============
 
-26,236 cells, 3,416.8 µm² (31 % utilization of an 11,054 µm² core); 4,048
-flops. The worst setup path is the temporaries' 37-bit add behind the
-multiplier's output (1.31 ns at the slow corner); at the fast corner it is a
-``kudu_mul`` partial product. BC setup and both hold figures were read with
-OpenSTA on the floorplan database.
+The clock-tree row holds the target's own figures: 2,114 of the cells are
+hold buffers, at 34 % utilization of an 11,054 µm² core. There are
+4,048 flops. The worst setup path is the first accumulator segment's
+read-add-write: the destination index from ``kudu_lsq_mac`` selects the
+accumulator, and the 21-bit segment add is written back. The worst hold path
+runs from the input port ``cfg_i[12]`` into the active set
+(``u_ctrl.active_o[12]``) after its hold buffers. The hold repair pads only
+to zero margin, so the worst hold sits just above zero. The other corners,
+from OpenSTA on the clock-tree database, are setup +1,250 ps at BC and hold
++56 ps at WC. Output ports hold by at least 209 ps.
 
-Not run: placement, clock-tree synthesis and routing; the BC and hold figures
-are not printed by the make target itself.
+Not run: routing. There is no routed slack, DRC count or gate-level
+simulation result.

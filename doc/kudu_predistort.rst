@@ -440,26 +440,29 @@ layout                 ORFS on ASAP7 at 2,000 ps (section 12)                   
 12. Implementation figures
 ==========================
 
-Stock OpenROAD flow on ASAP7 (``flow/kudu_predistort/config.mk``, clock
-2,000 ps, a fifth of the period as input and output delay on every port, WC
-and BC corners), run from a copy of the repository outside it. The table is
-four ``fakeram7_128x64`` macros (1,376 µm² of the area below).
+``make synth-kudu_predistort``: the stock OpenROAD flow on ASAP7 with
+``flow/kudu_predistort/config.mk`` and ``constraint.sdc`` (2,000 ps clock;
+every port has ``-max`` 400 ps, inputs ``-min`` 0, outputs ``-min`` −30 ps),
+run outside the repository through clock-tree synthesis and its hold repair,
+and timed on placement-estimated wires at the WC (slow) and BC (fast)
+corners. The table is four ``fakeram7_128x64`` macros.
 
-=================  ===========  ============  ===========  ===========  =========  ==========
-step               setup WC     setup BC      hold WC      hold BC      cells      area µm²
-=================  ===========  ============  ===========  ===========  =========  ==========
-synthesis          —            —             —            —            20,027     3,986
-floorplan          +648 ps      —             —            —            20,027     4,064
-place (detailed)   +430 ps      +1,255 ps     ideal clock  ideal clock  21,010     4,066
-CTS                +404 ps      +1,235 ps     +41 ps       +8.5 ps      21,194     4,128
-global route       +364 ps      +1,212 ps     +53 ps       +9.7 ps      21,194     4,128
-=================  ===========  ============  ===========  ===========  =========  ==========
+==========================  =========  ==========  ================  ==============
+step                        cells      area µm²    worst setup       worst hold
+==========================  =========  ==========  ================  ==============
+synthesis                   20,027     3,986       —                 —
+clock-tree synthesis        22,412     4,217.6     +404.1 ps (WC)    +0.2 ps (BC)
+==========================  =========  ==========  ================  ==============
 
-Slack is from the flow's reports and from OpenSTA on the step's database
-(placement parasitics up to CTS, global-route parasitics after it); global
-routing left no overflow (102 mm of wire). The worst setup path after CTS is
-a ``kudu_mul`` first stage (an 18 × 9 partial product of the squarer and of
-P·u), 1,596 ps; the read-cycle path (the 36-bit add of \|u\|² into the RAM
-address) has +516 ps at WC, the interpolation add and the output rounding
-more than the worst. Detailed routing has not been run to completion: there
-is no routed result, no DRC count and no signed-off slack yet.
+The clock-tree row holds the target's own figures. The cells are standard
+cells, 1,222 of them hold buffers. The area includes the macros'
+1,444.6 µm², at 42 % utilization. The worst setup path is a ``kudu_mul``
+first stage (an 18 × 9 partial product of the squarer, from ``in_im_q``),
+which gives a minimum period of 1,596 ps. The worst hold path runs from the
+input port ``in_i_i[0]`` into ``in_re_q[0]`` through 14 hold buffers. The
+hold repair pads only to zero margin, so the worst hold sits just above
+zero. The other corners, from OpenSTA on the clock-tree database, are setup
++1,235 ps at BC and hold +41 ps at WC. Output ports hold by at least 197 ps.
+
+Not run: routing. There is no routed slack, DRC count or gate-level
+simulation result.

@@ -444,24 +444,38 @@ formal ``vsum``    the active set changes only in the cycle after ``boundary_i``
 13. Implementation figures
 ==========================
 
-Stock OpenROAD flow on ASAP7, ``flow/kudu_vsum/config.mk`` and
-``constraint.sdc`` (2,000 ps clock, a fifth of the period as input and output
-delay on every port), run outside the repository up to clock-tree synthesis.
-Slack is the worst over all paths of the clock group; WC is the slow corner,
-BC the fast one.
+``make synth-kudu_vsum``: the stock OpenROAD flow on ASAP7 with
+``flow/kudu_vsum/config.mk`` and ``constraint.sdc`` (2,000 ps clock; every
+port has ``-max`` 400 ps, inputs ``-min`` 0, outputs ``-min`` −30 ps), run
+outside the repository through clock-tree synthesis and its hold repair, and
+timed on placement-estimated wires at the WC (slow) and BC (fast) corners.
 
-====================================  ==============  ==============  =====================
-step (ORFS)                           setup WC        setup BC        hold WC / BC
-====================================  ==============  ==============  =====================
-floorplan (ideal clock, no wires)     +540 ps         +1,196 ps       +67 / +31 ps
-place (placement parasitics)          +358 ps         +1,120 ps       +68 / +31 ps
-cts (propagated clock)                +342 ps         +1,202 ps       +53 / +20 ps
-====================================  ==============  ==============  =====================
+The target fails: the hold repair after clock-tree synthesis stops at the
+resizer's buffer limit (7,394 hold buffers, 20 % of the instances) with hold
+still negative, so the step writes no result and prints no figures.
 
-Synthesis: 34,485 cells, 4,427 µm² (25 % of it in 3,005 flops); after
-clock-tree synthesis 36,957 instances, 4,612 µm² at 42 % utilization. The
-worst setup path is a ``kudu_mul`` partial-product stage (18 × 11 bits):
-1.62 ns after placement at the slow corner.
+=================================  ===================  ===================
+after clock-tree synthesis         setup WC / BC        hold WC / BC
+=================================  ===================  ===================
+before the hold repair             +342 / +1,202 ps     −302 / −212 ps
+where the hold repair stopped      +342 / +1,093 ps     −60 / −91 ps
+=================================  ===================  ===================
 
-Not run: global and detailed routing, so no routed slack, DRC or gate-level
-simulation figures yet.
+1,562 endpoints fail hold before the repair. They are the flops fed
+straight from input ports (the 364-bit active set from ``cfg_i``, the
+detectors' ``ch_data_i`` registers) and the reset pins fed from ``rst_ni``.
+The worst path left is ``cfg_i[318]`` into ``u_ctrl.active_o[318]`` at BC:
+130 ps through ten hold buffers, against a clock that reaches the flop
+209 ps after the port's edge, plus 12.5 ps of hold. The input's ``-min`` 0
+is measured against the ideal clock at the port, but the flops sit behind
+209 ps (BC) to 323 ps (WC) of clock tree, so every flop fed from a port
+needs about that much padding. The figures are from OpenSTA on the flow's
+database before the hold repair, with the flow's repair command rerun
+there. It stops at the same point.
+
+Synthesis: 34,485 cells, 4,427 µm² (25 % of it in 3,005 flops). The worst
+setup path is a ``kudu_mul`` partial-product stage (18 × 11 bits) in a
+lane's complex multiplier.
+
+Not run: routing. There is no routed slack, DRC count or gate-level
+simulation result.

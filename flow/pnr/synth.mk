@@ -21,7 +21,8 @@ synth-$(1): pnr-tools
 	env -u MAKEFLAGS -u MFLAGS make --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(SYNTH_DIR)/$(1)/src/flow/$(1)/config.mk KUDU_ROOT=$(SYNTH_DIR)/$(1)/src \
 	  WORK_HOME=$(SYNTH_DIR)/$(1)/work NUM_CORES=$(SYNTH_CORES) $(SYNTH_STEP) \
-	  > $(SYNTH_DIR)/$(1)/flow.log 2>&1 || { tail -n 30 $(SYNTH_DIR)/$(1)/flow.log; exit 1; }
+	  > $(SYNTH_DIR)/$(1)/flow.log 2>&1 || { tail -n 30 $(SYNTH_DIR)/$(1)/flow.log; \
+	  echo "RESULT synth-$(1) FAIL: the flow stopped before its metrics"; exit 1; }
 	@python3 -c 'import json, sys; \
 	  m = json.load(open(sys.argv[1])); \
 	  keys = ["cts__design__instance__count__stdcell", "cts__design__instance__area", \
