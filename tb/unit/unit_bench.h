@@ -1,5 +1,6 @@
 // Scaffolding shared by the unit benches: check counting with a capped failure
-// print, the cycle watchdog, the closing RESULT line, the clock edge and reset.
+// print, the cycle watchdog, the closing RESULT line, the clock edge, reset and
+// the short reset shapes.
 #pragma once
 
 #include <cstdarg>
@@ -179,6 +180,115 @@ void reset_cycles(Dut* dut, int cycles, Each&& each) {
     each(cycle + 1);
   }
   release_reset(dut);
+}
+
+// The reset has no minimum width. The short shapes the benches drive: rst_ni
+// falls in the instant of a rising edge, either evaluated just before the edge
+// in that time step (released with the clock still high) or in one evaluation
+// with it (released after the falling edge); rst_ni low across exactly one
+// rising edge; a pulse between two edges that meets none.
+enum class ShortReset { kBeforeEdge, kWithEdge, kOneEdge, kNoEdge };
+
+inline const char* shape_name(ShortReset shape) {
+  switch (shape) {
+    case ShortReset::kBeforeEdge:
+      return "reset falling at an edge, evaluated before it";
+    case ShortReset::kWithEdge:
+      return "reset falling at an edge, evaluated with it";
+    case ShortReset::kOneEdge:
+      return "reset across one edge";
+    default:
+      return "reset pulse meeting no edge";
+  }
+}
+
+// The checks a short reset makes, each named by the shape and the moment.
+enum class ResetCheck {
+  kBeforeEdgeFall,     // kBeforeEdge: rst_ni low, evaluated before the edge
+  kBeforeEdgeInReset,  // kBeforeEdge: after the edge, rst_ni still low
+  kWithEdgeFall,       // kWithEdge: after the edge rst_ni fell at
+  kOneEdgeFall,        // kOneEdge: rst_ni low, before its edge
+  kOneEdgeInReset,     // kOneEdge: after its edge, rst_ni still low
+  kNoEdgeFall,         // kNoEdge: rst_ni low
+  kReleased,           // every shape: after the release
+};
+
+// The usual wording of each check's moment, for the bench's failure message.
+inline const char* reset_check_when(ResetCheck check) {
+  switch (check) {
+    case ResetCheck::kBeforeEdgeFall:
+      return "at once when rst_ni falls at the edge";
+    case ResetCheck::kBeforeEdgeInReset:
+      return "after the edge in reset";
+    case ResetCheck::kWithEdgeFall:
+      return "after the edge rst_ni fell at";
+    case ResetCheck::kOneEdgeFall:
+      return "at once in reset";
+    case ResetCheck::kOneEdgeInReset:
+      return "after the edge in reset";
+    case ResetCheck::kNoEdgeFall:
+      return "at once in a pulse between edges";
+    default:
+      return "after the release";
+  }
+}
+
+// One short reset of the given shape, starting right after a falling edge with
+// the caller's inputs already set (the caller quiets whatever must not act).
+// on_edge() runs once for each rising edge the shape makes, before the checks
+// that follow it: at the start of the period for kBeforeEdge and kWithEdge,
+// right after the edge for kOneEdge, never for kNoEdge (a watchdog tick, a
+// cycle count). expect(check, when) makes the caller's reset-state check, with
+// when the usual wording of its moment; the last is always kReleased. The
+// model side of the reset is the caller's, after the return.
+template <typename Dut, typename OnEdge, typename Expect>
+void short_reset(Dut* dut, ShortReset shape, OnEdge&& on_edge, Expect&& expect) {
+  VerilatedContext* ctx = dut->contextp();
+  auto check = [&](ResetCheck point) { expect(point, reset_check_when(point)); };
+  switch (shape) {
+    case ShortReset::kBeforeEdge:
+      on_edge();
+      ctx->timeInc(5);
+      dut->rst_ni = 0;
+      dut->eval();
+      check(ResetCheck::kBeforeEdgeFall);
+      dut->clk_i = 1;
+      dut->eval();
+      check(ResetCheck::kBeforeEdgeInReset);
+      ctx->timeInc(2);
+      dut->rst_ni = 1;
+      dut->eval();
+      ctx->timeInc(3);
+      dut->clk_i = 0;
+      dut->eval();
+      break;
+    case ShortReset::kWithEdge:
+      on_edge();
+      ctx->timeInc(5);
+      dut->rst_ni = 0;
+      dut->clk_i = 1;
+      dut->eval();
+      check(ResetCheck::kWithEdgeFall);
+      ctx->timeInc(5);
+      dut->clk_i = 0;
+      dut->eval();
+      dut->rst_ni = 1;
+      dut->eval();
+      break;
+    case ShortReset::kOneEdge:
+      reset_cycles(dut, 1, [&](int edge) {
+        if (edge > 0) on_edge();
+        check(edge == 0 ? ResetCheck::kOneEdgeFall : ResetCheck::kOneEdgeInReset);
+      });
+      break;
+    case ShortReset::kNoEdge:
+      assert_reset(dut);
+      check(ResetCheck::kNoEdgeFall);
+      ctx->timeInc(1);
+      release_reset(dut);
+      break;
+  }
+  check(ResetCheck::kReleased);
 }
 
 // The value of a numeric plusarg such as +seed=31, or the fallback.

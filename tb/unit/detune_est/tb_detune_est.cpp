@@ -49,7 +49,7 @@ int64_t clamp18(double value) {
 class Harness {
  public:
   Harness(VerilatedContext* ctx, kudu_unit::Checker& checker, uint64_t seed)
-      : ctx_(ctx), dut_(new Vkudu_detune_est(ctx)), check_(checker), watchdog_(checker, kWatchdogCycles), rng_(seed) {
+      : dut_(new Vkudu_detune_est(ctx)), check_(checker), watchdog_(checker, kWatchdogCycles), rng_(seed) {
     dut_->clk_i = 0;
     dut_->rst_ni = 1;
     dut_->boundary_i = 0;
@@ -85,71 +85,14 @@ class Harness {
   // Reset asserted in the middle of whatever is in flight.
   void reset_now() { reset(2); }
 
-  // The reset has no minimum width. Its shapes here: rst_ni falls in the
-  // instant of a rising edge, either evaluated just before the edge in that
-  // time step (released with the clock still high) or in one evaluation with
-  // it (released after the falling edge); rst_ni low across exactly one rising
-  // edge; a pulse between two edges that meets none. Valid and boundary are low
-  // from the call on. The model follows as for reset().
-  enum class ShortReset { kBeforeEdge, kWithEdge, kOneEdge, kNoEdge };
-  static const char* shape_name(ShortReset shape) {
-    switch (shape) {
-      case ShortReset::kBeforeEdge:
-        return "reset falling at an edge, evaluated before it";
-      case ShortReset::kWithEdge:
-        return "reset falling at an edge, evaluated with it";
-      case ShortReset::kOneEdge:
-        return "reset across one edge";
-      default:
-        return "reset pulse meeting no edge";
-    }
-  }
-  void short_reset(ShortReset shape) {
+  // A short reset of one of the shapes of kudu_unit::short_reset. Valid and
+  // boundary are low from the call on. As in reset(), its edges count neither
+  // on the watchdog nor in cycle_, and the model follows as for reset().
+  void short_reset(kudu_unit::ShortReset shape) {
     dut_->boundary_i = 0;
     dut_->mon_valid_i = 0;
-    switch (shape) {
-      case ShortReset::kBeforeEdge:
-        ctx_->timeInc(5);
-        dut_->rst_ni = 0;
-        dut_->eval();
-        expect_reset_outputs("at once when rst_ni falls at the edge");
-        dut_->clk_i = 1;
-        dut_->eval();
-        expect_reset_outputs("after the edge in reset");
-        ctx_->timeInc(2);
-        dut_->rst_ni = 1;
-        dut_->eval();
-        ctx_->timeInc(3);
-        dut_->clk_i = 0;
-        dut_->eval();
-        break;
-      case ShortReset::kWithEdge:
-        ctx_->timeInc(5);
-        dut_->rst_ni = 0;
-        dut_->clk_i = 1;
-        dut_->eval();
-        expect_reset_outputs("after the edge rst_ni fell at");
-        ctx_->timeInc(5);
-        dut_->clk_i = 0;
-        dut_->eval();
-        dut_->rst_ni = 1;
-        dut_->eval();
-        break;
-      case ShortReset::kOneEdge:
-        kudu_unit::reset_cycles(dut_.get(), 1, [&](int edge) {
-          expect_reset_outputs(edge == 0 ? "at once in reset" : "after the edge in reset");
-        });
-        break;
-      case ShortReset::kNoEdge:
-        dut_->rst_ni = 0;
-        dut_->eval();
-        expect_reset_outputs("at once in a pulse between edges");
-        ctx_->timeInc(1);
-        dut_->rst_ni = 1;
-        dut_->eval();
-        break;
-    }
-    expect_reset_outputs("after the release");
+    kudu_unit::short_reset(
+        dut_.get(), shape, []() {}, [&](kudu_unit::ResetCheck, const char* when) { expect_reset_outputs(when); });
     model_.reset();
     est_q_.clear();
     rec_q_.clear();
@@ -410,7 +353,6 @@ class Harness {
     }
   }
 
-  VerilatedContext* ctx_;
   std::unique_ptr<Vkudu_detune_est> dut_;
   kudu_unit::Checker& check_;
   kudu_unit::Watchdog watchdog_;
@@ -701,7 +643,7 @@ void random_decays(Harness& h, int count) {
 }
 
 // Short resets, first in the run, from the random power-up state
-// (+verilator+rand+reset+2). Each shape of Harness::short_reset runs at
+// (+verilator+rand+reset+2). Each shape of kudu_unit::short_reset runs at
 // power-up on a block of its own, so each starts from random state, and then
 // in operation on that block, at offsets from a pulse's last sample that span
 // its estimate pipeline (up to EstLatency), its solve (up to DoneLatency) and
@@ -713,7 +655,7 @@ void random_decays(Harness& h, int count) {
 // coverage is written with the rest.
 void case_short_resets(VerilatedContext* ctx, kudu_unit::Checker& check,
                        std::vector<std::unique_ptr<Harness>>& blocks) {
-  using Shape = Harness::ShortReset;
+  using Shape = kudu_unit::ShortReset;
   const Shape shapes[] = {Shape::kBeforeEdge, Shape::kWithEdge, Shape::kOneEdge, Shape::kNoEdge};
   const int offsets[] = {0,  1,  2,  5,   10,  20,  40,  60,  80,  de::kEstLatency - 1, de::kEstLatency,
                          de::kEstLatency + 1, 150, 250, 350, 450, 550, de::kDoneLatency - 1, de::kDoneLatency,
@@ -738,7 +680,7 @@ void case_short_resets(VerilatedContext* ctx, kudu_unit::Checker& check,
   for (int index = 0; index < 4; ++index) {
     const Shape shape = shapes[index];
     Harness& block = *blocks[index];
-    const std::string shape_name = Harness::shape_name(shape);
+    const std::string shape_name = kudu_unit::shape_name(shape);
     const uint64_t shape_errors_before = ctx->errorCount();
     int resets = 0;
     // The pulse after a reset, against the model to its record; then no

@@ -53,76 +53,25 @@ class Bench {
   // Asynchronous reset in the middle of whatever runs: rst_ni falls between edges.
   void reset_now() { reset(2); }
 
-  // The reset has no minimum width. Its shapes here: rst_ni falls in the
-  // instant of a rising edge, either evaluated just before the edge in that
-  // time step (released with the clock still high) or in one evaluation with
-  // it (released after the falling edge); rst_ni low across exactly one rising
-  // edge; a pulse between two edges that meets none. Valid, boundary and clear
-  // are low from the call on; the outputs follow the model's reset at once.
-  enum class ShortReset { kBeforeEdge, kWithEdge, kOneEdge, kNoEdge };
-  static const char* shape_name(ShortReset shape) {
-    switch (shape) {
-      case ShortReset::kBeforeEdge:
-        return "reset falling at an edge, evaluated before it";
-      case ShortReset::kWithEdge:
-        return "reset falling at an edge, evaluated with it";
-      case ShortReset::kOneEdge:
-        return "reset across one edge";
-      default:
-        return "reset pulse meeting no edge";
-    }
-  }
-  void short_reset(ShortReset shape) {
-    VerilatedContext* ctx = dut_->contextp();
+  // A short reset of one of the shapes of kudu_unit::short_reset. Valid,
+  // boundary and clear are low from the call on; the outputs follow the model's
+  // reset at once. The one-edge shape is as reset(1): its edge does not tick
+  // the watchdog, and both its checks in reset are worded "in reset".
+  void short_reset(kudu_unit::ShortReset shape) {
+    using kudu_unit::ResetCheck;
     drive(base());
-    switch (shape) {
-      case ShortReset::kBeforeEdge:
-        watchdog_.tick();
-        ctx->timeInc(5);
-        dut_->rst_ni = 0;
-        dut_->eval();
-        model_.reset();
-        compare("at once when rst_ni falls at the edge");
-        dut_->clk_i = 1;
-        dut_->eval();
-        compare("after the edge in reset");
-        ctx->timeInc(2);
-        dut_->rst_ni = 1;
-        dut_->eval();
-        ctx->timeInc(3);
-        dut_->clk_i = 0;
-        dut_->eval();
-        break;
-      case ShortReset::kWithEdge:
-        watchdog_.tick();
-        ctx->timeInc(5);
-        dut_->rst_ni = 0;
-        dut_->clk_i = 1;
-        dut_->eval();
-        model_.reset();
-        compare("after the edge rst_ni fell at");
-        ctx->timeInc(5);
-        dut_->clk_i = 0;
-        dut_->eval();
-        dut_->rst_ni = 1;
-        dut_->eval();
-        break;
-      case ShortReset::kOneEdge:
-        reset(1);
-        break;
-      case ShortReset::kNoEdge:
-        dut_->rst_ni = 0;
-        dut_->eval();
-        model_.reset();
-        compare("at once in a reset pulse between edges");
-        ctx->timeInc(1);
-        dut_->rst_ni = 1;
-        dut_->eval();
-        break;
-    }
-    model_.reset();
+    kudu_unit::short_reset(
+        dut_.get(), shape,
+        [&]() {
+          if (shape != kudu_unit::ShortReset::kOneEdge) watchdog_.tick();
+        },
+        [&](ResetCheck check, const char* when) {
+          if (check == ResetCheck::kOneEdgeFall || check == ResetCheck::kOneEdgeInReset) when = "in reset";
+          if (check == ResetCheck::kNoEdgeFall) when = "at once in a reset pulse between edges";
+          model_.reset();
+          compare(when);
+        });
     have_last_valid_ = false;
-    compare("after the release");
   }
 
   // One clock cycle with these pins; the model steps with the same pins.
@@ -328,8 +277,8 @@ void case_one_edge_reset(Bench& bench, kudu_unit::Checker& checker, VerilatedCon
 }
 
 // Short resets, first in the run, from the random power-up state
-// (+verilator+rand+reset+2). Each shape of Bench::short_reset runs at power-up
-// on a block of its own, so each starts from random state, and then in
+// (+verilator+rand+reset+2). Each shape of kudu_unit::short_reset runs at
+// power-up on a block of its own, so each starts from random state, and then in
 // operation on that block: a field trip's offending sample at every stage of
 // the trip pipeline and after the trip has latched; a decay ratio check in
 // flight; a clear releasing a trip whose condition has gone; the cycle after a
@@ -339,7 +288,7 @@ void case_one_edge_reset(Bench& bench, kudu_unit::Checker& checker, VerilatedCon
 // coverage is written with the rest.
 void case_short_resets(kudu_unit::Checker& checker, VerilatedContext* ctx,
                        std::vector<std::unique_ptr<Bench>>& blocks) {
-  using Shape = Bench::ShortReset;
+  using Shape = kudu_unit::ShortReset;
   const Shape shapes[] = {Shape::kBeforeEdge, Shape::kWithEdge, Shape::kOneEdge, Shape::kNoEdge};
   const int32_t amp = 75000;
   Cfg field = quiet_cfg();
@@ -354,7 +303,7 @@ void case_short_resets(kudu_unit::Checker& checker, VerilatedContext* ctx,
   for (int index = 0; index < 4; ++index) {
     const Shape shape = shapes[index];
     Bench& block = *blocks[index];
-    const std::string shape_name = Bench::shape_name(shape);
+    const std::string shape_name = kudu_unit::shape_name(shape);
     const uint64_t shape_errors_before = ctx->errorCount();
     int resets = 0;
     // After a reset: nothing latched or counted; then a field trip from a new

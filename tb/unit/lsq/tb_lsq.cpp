@@ -8,6 +8,7 @@
 #include <cstdio>
 #include <map>
 #include <memory>
+#include <optional>
 #include <random>
 #include <string>
 #include <vector>
@@ -32,14 +33,6 @@ constexpr int64_t kMax = (int64_t{1} << 17) - 1;
 constexpr int64_t kMin = -(int64_t{1} << 17);
 constexpr long kWatchdogCycles = 12000000;
 
-// The reset has no minimum width. Its shapes here, besides the plain reset
-// of a few cycles: rst_ni falls in the instant of a rising edge, either
-// evaluated just before the edge in that time step (released with the clock
-// still high) or in one evaluation with it (released after the falling edge);
-// a pulse between two edges that meets none. rst_ni low across exactly one
-// edge is a reset of one cycle.
-enum class ShortReset { kNone, kBeforeEdge, kWithEdge, kNoEdge };
-
 // What the stimulus does in one cycle.
 struct Event {
   bool has_sample = false;
@@ -48,7 +41,9 @@ struct Event {
   bool busy_set = false;  // busy_i changes to busy_level in this cycle
   bool busy_level = false;
   bool reset = false;     // rst_ni low through this cycle's edge
-  ShortReset short_reset = ShortReset::kNone;  // at this cycle's edge, or before it (kNoEdge)
+  // A short reset at this cycle's edge, or before it (kNoEdge). rst_ni low
+  // across exactly one edge is the plain reset above, for one cycle.
+  std::optional<kudu_unit::ShortReset> short_reset;
   bool shadow_set = false;
   Cfg shadow;             // cfg_i from this cycle on (until the next shadow_set)
 };
@@ -98,8 +93,7 @@ std::string rec_diff(const Record& got, const Record& want) {
 class Harness {
  public:
   Harness(VerilatedContext* ctx, kudu_unit::Checker& checker, uint64_t seed)
-      : ctx_(ctx), dut_(new Vkudu_lsq(ctx)), checker_(checker), watchdog_(checker, kWatchdogCycles), rng_(seed),
-        model_(kOrder) {
+      : dut_(new Vkudu_lsq(ctx)), checker_(checker), watchdog_(checker, kWatchdogCycles), rng_(seed), model_(kOrder) {
     dut_->clk_i = 0;
     dut_->rst_ni = 1;
     dut_->boundary_i = 0;
@@ -222,14 +216,10 @@ class Harness {
  private:
   void step(const Event* event) {
     watchdog_.tick();
-    const ShortReset shape = event ? event->short_reset : ShortReset::kNone;
-    if (shape == ShortReset::kNoEdge) {
+    const std::optional<kudu_unit::ShortReset> shape = event ? event->short_reset : std::nullopt;
+    if (shape == kudu_unit::ShortReset::kNoEdge) {
       // Between the last edge and this cycle's: the pulse meets no edge.
-      kudu_unit::assert_reset(dut_.get());
-      check_reset_outputs("at once in a reset pulse between edges");
-      ctx_->timeInc(1);
-      kudu_unit::release_reset(dut_.get());
-      check_reset_outputs("after a reset pulse between edges");
+      short_reset(*shape);
       model_.reset();
       busy_ = false;
     }
@@ -270,32 +260,11 @@ class Harness {
       check_reset_outputs("after the release");
       return;
     }
-    if (shape == ShortReset::kBeforeEdge || shape == ShortReset::kWithEdge) {
+    if (shape && *shape != kudu_unit::ShortReset::kNoEdge) {
+      // At this cycle's edge, in place of its clock period: this cycle's
+      // inputs are evaluated first, then the reset shape runs.
       dut_->eval();
-      ctx_->timeInc(5);
-      dut_->rst_ni = 0;
-      if (shape == ShortReset::kBeforeEdge) {
-        dut_->eval();
-        check_reset_outputs("at once when rst_ni falls at the edge");
-      }
-      dut_->clk_i = 1;
-      dut_->eval();
-      check_reset_outputs("after the edge rst_ni fell at");
-      if (shape == ShortReset::kBeforeEdge) {
-        ctx_->timeInc(2);
-        dut_->rst_ni = 1;
-        dut_->eval();
-        ctx_->timeInc(3);
-        dut_->clk_i = 0;
-        dut_->eval();
-      } else {
-        ctx_->timeInc(5);
-        dut_->clk_i = 0;
-        dut_->eval();
-        dut_->rst_ni = 1;
-        dut_->eval();
-      }
-      check_reset_outputs("after the release");
+      short_reset(*shape);
       model_.reset();
       busy_ = false;
       dut_->busy_i = 0;
@@ -306,6 +275,23 @@ class Harness {
     dut_->eval();
     compare(want);
     kudu_unit::clock_cycle(dut_.get());
+  }
+
+  // A short reset of one of the shapes of kudu_unit::short_reset, inside a
+  // cycle of the plan: step() has ticked the watchdog for it already. Every
+  // output must be zero at once and after the release.
+  void short_reset(kudu_unit::ShortReset shape) {
+    using kudu_unit::ResetCheck;
+    kudu_unit::short_reset(
+        dut_.get(), shape, []() {},
+        [&](ResetCheck check, const char* when) {
+          if (check == ResetCheck::kBeforeEdgeInReset) when = "after the edge rst_ni fell at";
+          if (check == ResetCheck::kNoEdgeFall) when = "at once in a reset pulse between edges";
+          if (check == ResetCheck::kReleased && shape == kudu_unit::ShortReset::kNoEdge) {
+            when = "after a reset pulse between edges";
+          }
+          check_reset_outputs(when);
+        });
   }
 
   // Every output is reset to zero: no done, a zero record, the active set all zero.
@@ -346,7 +332,6 @@ class Harness {
     }
   }
 
-  VerilatedContext* ctx_;
   std::unique_ptr<Vkudu_lsq> dut_;
   kudu_unit::Checker& checker_;
   kudu_unit::Watchdog watchdog_;
@@ -369,14 +354,15 @@ class Harness {
 // run, so their coverage is written with the rest.
 void case_short_resets(VerilatedContext* ctx, kudu_unit::Checker& checker,
                        std::vector<std::unique_ptr<Harness>>& blocks) {
+  using kudu_unit::ShortReset;
   struct Shape {
     const char* name;
-    ShortReset shape;  // kNone: a reset of one cycle, low across exactly one edge
+    ShortReset shape;  // kOneEdge: the plain reset of one cycle
   };
-  const Shape shapes[] = {{"reset falling at an edge, evaluated before it", ShortReset::kBeforeEdge},
-                          {"reset falling at an edge, evaluated with it", ShortReset::kWithEdge},
-                          {"reset across one edge", ShortReset::kNone},
-                          {"reset pulse meeting no edge", ShortReset::kNoEdge}};
+  const Shape shapes[] = {{kudu_unit::shape_name(ShortReset::kBeforeEdge), ShortReset::kBeforeEdge},
+                          {kudu_unit::shape_name(ShortReset::kWithEdge), ShortReset::kWithEdge},
+                          {kudu_unit::shape_name(ShortReset::kOneEdge), ShortReset::kOneEdge},
+                          {kudu_unit::shape_name(ShortReset::kNoEdge), ShortReset::kNoEdge}};
   // Offsets from the latest sample: the row's issue, multiply and accumulate
   // stages, its end at RowBusy, and the done of a close at max(c + 3, r +
   // RowBusy + 3) with c = r.
@@ -390,7 +376,7 @@ void case_short_resets(VerilatedContext* ctx, kudu_unit::Checker& checker,
     const uint64_t shape_errors_before = ctx->errorCount();
     int resets = 0;
     auto place_reset = [&](long cycle) {
-      if (shape.shape == ShortReset::kNone) {
+      if (shape.shape == ShortReset::kOneEdge) {
         block.at(cycle).reset = true;
       } else {
         block.at(cycle).short_reset = shape.shape;

@@ -41,7 +41,7 @@ using Table = std::vector<Pair>;
 class Harness {
  public:
   Harness(VerilatedContext* ctx, kudu_unit::Checker& checker, uint64_t seed)
-      : ctx_(ctx), dut_(new Vkudu_predistort_tb(ctx)), model_(kudu_pd::Params{kDataW, kDepth}), checker_(checker),
+      : dut_(new Vkudu_predistort_tb(ctx)), model_(kudu_pd::Params{kDataW, kDepth}), checker_(checker),
         watchdog_(checker, kWatchdogCycles), rng_(seed) {
     dut_->clk_i = 0;
     dut_->rst_ni = 1;
@@ -147,81 +147,23 @@ class Harness {
     compare();
   }
 
-  // The reset has no minimum width. Its shapes here: rst_ni falls in the
-  // instant of a rising edge, either evaluated just before the edge in that
-  // time step (released with the clock still high) or in one evaluation with
-  // it (released after the falling edge); rst_ni low across exactly one rising
-  // edge; a pulse between two edges that meets none. Strobe, boundary, write
-  // and commit are low from the call on, the pins hold; every output must be
-  // at its reset value at once and after the release.
-  enum class ShortReset { kBeforeEdge, kWithEdge, kOneEdge, kNoEdge };
-  static const char* shape_name(ShortReset shape) {
-    switch (shape) {
-      case ShortReset::kBeforeEdge:
-        return "reset falling at an edge, evaluated before it";
-      case ShortReset::kWithEdge:
-        return "reset falling at an edge, evaluated with it";
-      case ShortReset::kOneEdge:
-        return "reset across one edge";
-      default:
-        return "reset pulse meeting no edge";
-    }
-  }
-  void short_reset(ShortReset shape) {
+  // A short reset of one of the shapes of kudu_unit::short_reset. Strobe,
+  // boundary, write and commit are low from the call on, the pins hold; every
+  // output must be at its reset value at once and after the release.
+  void short_reset(kudu_unit::ShortReset shape) {
     dut_->in_valid_i = 0;
     dut_->boundary_i = 0;
     dut_->tab_wr_valid_i = 0;
     dut_->tab_commit_i = 0;
-    switch (shape) {
-      case ShortReset::kBeforeEdge:
-        watchdog_.tick();
-        ctx_->timeInc(5);
-        dut_->rst_ni = 0;
-        dut_->eval();
-        expect_reset_state("outputs at their reset values at once when rst_ni falls at the edge");
-        dut_->clk_i = 1;
-        dut_->eval();
-        expect_reset_state("outputs at their reset values after the edge in reset");
-        ctx_->timeInc(2);
-        dut_->rst_ni = 1;
-        dut_->eval();
-        ctx_->timeInc(3);
-        dut_->clk_i = 0;
-        dut_->eval();
-        ++cycle_;
-        break;
-      case ShortReset::kWithEdge:
-        watchdog_.tick();
-        ctx_->timeInc(5);
-        dut_->rst_ni = 0;
-        dut_->clk_i = 1;
-        dut_->eval();
-        expect_reset_state("outputs at their reset values after the edge rst_ni fell at");
-        ctx_->timeInc(5);
-        dut_->clk_i = 0;
-        dut_->eval();
-        dut_->rst_ni = 1;
-        dut_->eval();
-        ++cycle_;
-        break;
-      case ShortReset::kOneEdge:
-        kudu_unit::reset_cycles(dut_.get(), 1, [&](int edge) {
-          if (edge > 0) watchdog_.tick();
-          expect_reset_state(edge == 0 ? "outputs at their reset values at once in reset"
-                                       : "outputs at their reset values after the edge in reset");
+    kudu_unit::short_reset(
+        dut_.get(), shape,
+        [&]() {
+          watchdog_.tick();
+          ++cycle_;
+        },
+        [&](kudu_unit::ResetCheck, const char* when) {
+          expect_reset_state(("outputs at their reset values " + std::string(when)).c_str());
         });
-        ++cycle_;
-        break;
-      case ShortReset::kNoEdge:
-        dut_->rst_ni = 0;
-        dut_->eval();
-        expect_reset_state("outputs at their reset values at once in a pulse between edges");
-        ctx_->timeInc(1);
-        dut_->rst_ni = 1;
-        dut_->eval();
-        break;
-    }
-    expect_reset_state("outputs at their reset values after the release");
     model_.reset();
     in_cycles_.clear();
     compare();
@@ -302,7 +244,6 @@ class Harness {
     }
   }
 
-  VerilatedContext* ctx_;
   std::unique_ptr<Vkudu_predistort_tb> dut_;
   kudu_pd::Predistort model_;
   kudu_unit::Checker& checker_;
@@ -417,7 +358,7 @@ void check_position_corners(kudu_unit::Checker& checker) {
 }
 
 // Short resets, first in the run, from the random power-up state
-// (+verilator+rand+reset+2). Each shape of Harness::short_reset runs at
+// (+verilator+rand+reset+2). Each shape of kudu_unit::short_reset runs at
 // power-up on a block of its own, so each starts from random state, and then
 // in operation on that block: bank B swapped in (table valid), a second table
 // committed with its swap pending, saturated samples counted, and a sample in
@@ -428,14 +369,14 @@ void check_position_corners(kudu_unit::Checker& checker) {
 // alive to the end of the run, so their coverage is written with the rest.
 void case_short_resets(VerilatedContext* ctx, kudu_unit::Checker& checker,
                        std::vector<std::unique_ptr<Harness>>& blocks) {
-  using Shape = Harness::ShortReset;
+  using Shape = kudu_unit::ShortReset;
   const Shape shapes[] = {Shape::kBeforeEdge, Shape::kWithEdge, Shape::kOneEdge, Shape::kNoEdge};
   constexpr int kShapes = 4;
   for (int index = 0; index < kShapes; ++index) {
     const Shape shape = shapes[index];
     Harness& block = *blocks[index];
     auto& rng = block.rng();
-    const std::string shape_name = Harness::shape_name(shape);
+    const std::string shape_name = kudu_unit::shape_name(shape);
     const uint64_t shape_errors_before = ctx->errorCount();
     const Table saturating = constant_table({kMax, kMax / 3});
     const Table smooth = smooth_table(0.9, 0.2, -0.3);

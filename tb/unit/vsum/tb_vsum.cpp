@@ -40,7 +40,7 @@ struct Pending {
 class Harness {
  public:
   Harness(VerilatedContext* ctx, kudu_unit::Checker& checker, uint64_t seed)
-      : ctx_(ctx), dut_(new Vkudu_vsum(ctx)), checker_(checker), watchdog_(checker, kWatchdogCycles), rng_(seed) {
+      : dut_(new Vkudu_vsum(ctx)), checker_(checker), watchdog_(checker, kWatchdogCycles), rng_(seed) {
     dut_->clk_i = 0;
     dut_->rst_ni = 1;
     dut_->strobe_i = 0;
@@ -201,79 +201,22 @@ class Harness {
     now_ += cycles;
   }
 
-  // The reset has no minimum width. Its shapes here: rst_ni falls in the
-  // instant of a rising edge, either evaluated just before the edge in that
-  // time step (released with the clock still high) or in one evaluation with
-  // it (released after the falling edge); rst_ni low across exactly one rising
-  // edge; a pulse between two edges that meets none. Strobe, boundary and
-  // clear are low from the call on; the outputs must be zero at once and stay
-  // zero until a sample comes out.
-  enum class ShortReset { kBeforeEdge, kWithEdge, kOneEdge, kNoEdge };
-  static const char* shape_name(ShortReset shape) {
-    switch (shape) {
-      case ShortReset::kBeforeEdge:
-        return "reset falling at an edge, evaluated before it";
-      case ShortReset::kWithEdge:
-        return "reset falling at an edge, evaluated with it";
-      case ShortReset::kOneEdge:
-        return "reset across one edge";
-      default:
-        return "reset pulse meeting no edge";
-    }
-  }
-  void short_reset(ShortReset shape) {
+  // A short reset of one of the shapes of kudu_unit::short_reset. Strobe,
+  // boundary and clear are low from the call on; the outputs must be zero at
+  // once and stay zero until a sample comes out.
+  void short_reset(kudu_unit::ShortReset shape) {
     dut_->strobe_i = 0;
     dut_->boundary_i = 0;
     dut_->sat_clear_i = 0;
-    switch (shape) {
-      case ShortReset::kBeforeEdge:
-        watchdog_.tick();
-        ctx_->timeInc(5);
-        dut_->rst_ni = 0;
-        dut_->eval();
-        expect_all_zero("outputs zero at once when rst_ni falls at the edge");
-        dut_->clk_i = 1;
-        dut_->eval();
-        expect_all_zero("outputs zero after the edge in reset");
-        ctx_->timeInc(2);
-        dut_->rst_ni = 1;
-        dut_->eval();
-        ctx_->timeInc(3);
-        dut_->clk_i = 0;
-        dut_->eval();
-        ++now_;
-        break;
-      case ShortReset::kWithEdge:
-        watchdog_.tick();
-        ctx_->timeInc(5);
-        dut_->rst_ni = 0;
-        dut_->clk_i = 1;
-        dut_->eval();
-        expect_all_zero("outputs zero after the edge rst_ni fell at");
-        ctx_->timeInc(5);
-        dut_->clk_i = 0;
-        dut_->eval();
-        dut_->rst_ni = 1;
-        dut_->eval();
-        ++now_;
-        break;
-      case ShortReset::kOneEdge:
-        kudu_unit::reset_cycles(dut_.get(), 1, [&](int edge) {
-          if (edge > 0) watchdog_.tick();
-          expect_all_zero(edge == 0 ? "outputs zero at once in reset" : "outputs zero after the edge in reset");
+    kudu_unit::short_reset(
+        dut_.get(), shape,
+        [&]() {
+          watchdog_.tick();
+          ++now_;
+        },
+        [&](kudu_unit::ResetCheck, const char* when) {
+          expect_all_zero(("outputs zero " + std::string(when)).c_str());
         });
-        ++now_;
-        break;
-      case ShortReset::kNoEdge:
-        dut_->rst_ni = 0;
-        dut_->eval();
-        expect_all_zero("outputs zero at once in a pulse between edges");
-        ctx_->timeInc(1);
-        dut_->rst_ni = 1;
-        dut_->eval();
-        break;
-    }
-    expect_all_zero("outputs zero after the release");
     forget();
   }
 
@@ -378,7 +321,6 @@ class Harness {
   long sat_i_only_ = 0, sat_q_only_ = 0, sat_both_ = 0, neg_full_ = 0, pos_full_ = 0;
 
  private:
-  VerilatedContext* ctx_;
   std::unique_ptr<Vkudu_vsum> dut_;
   kudu_unit::Checker& checker_;
   kudu_unit::Watchdog watchdog_;
@@ -398,7 +340,7 @@ class Harness {
 };
 
 // Short resets, first in the run, from the random power-up state
-// (+verilator+rand+reset+2). Each shape of Harness::short_reset runs at
+// (+verilator+rand+reset+2). Each shape of kudu_unit::short_reset runs at
 // power-up on a block of its own, so each starts from random state, and then
 // in operation on that block: a sample in flight at every stage from its
 // strobe to its output, a set swapped in at that strobe, the saturation flag
@@ -409,7 +351,7 @@ class Harness {
 // run, so their coverage is written with the rest.
 void case_short_resets(VerilatedContext* ctx, kudu_unit::Checker& checker, uint64_t seed,
                        std::vector<std::unique_ptr<Harness>>& blocks) {
-  using Shape = Harness::ShortReset;
+  using Shape = kudu_unit::ShortReset;
   const Shape shapes[] = {Shape::kBeforeEdge, Shape::kWithEdge, Shape::kOneEdge, Shape::kNoEdge};
   constexpr int kShapes = 4;
   // Verilator adds models only at time zero: all blocks first.
@@ -419,7 +361,7 @@ void case_short_resets(VerilatedContext* ctx, kudu_unit::Checker& checker, uint6
   for (int index = 0; index < kShapes; ++index) {
     const Shape shape = shapes[index];
     Harness& block = *blocks[index];
-    const std::string shape_name = Harness::shape_name(shape);
+    const std::string shape_name = kudu_unit::shape_name(shape);
     // The traffic after a reset, against the model; then no assertion may have
     // fired since the reset began.
     auto resume_and_check = [&](uint64_t errors_before, const std::string& where) {
