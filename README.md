@@ -63,7 +63,7 @@ NumPy, scipy (1.17.1 was used) and docutils.
     make lint elab formal coverage mutants test   # what CI runs (bash .ci/run installs and runs it)
     make test                # every unit, bench and top-level run, ends "N passed, N failed"
     make run-<name>          # one run, e.g. make run-unit_ctrl
-    make synth-<top>         # a companion top through synthesis and floorplan timing at 2,000 ps
+    make synth-<top>         # a companion top through clock-tree synthesis and its timing at 2,000 ps
     make pnr                 # release only: kudu_llrf laid out at both corners, gate-level checks
 
 `make lint` and `make elab` take every `rtl/kudu_*.f` top; `make lint` also
@@ -71,16 +71,20 @@ checks the reStructuredText of the specifications. `make test` prints each
 run with PASS or FAIL and the figures it measured (lines starting
 `MEASURED`).
 
-From a fresh clone of commit a20f7fc with an empty HOME and CI=true,
-`bash .ci/run` took 26 min 46 s on this 8-core machine and closed on `49 passed, 0 failed`
-(target: half an hour here, well inside two hours on two cores; the two-core time is not
-measured, see known issues).
+From a fresh clone of commit 5780898 with an empty HOME and CI=true,
+`bash .ci/run` took 35 min 35 s on this 8-core machine and closed on `55 passed, 0 failed`
+(target: half an hour here, well inside two hours on two cores). That run shared the machine
+with a second `bash .ci/run` pinned to two of its cores and with other builds, so it is slower
+than the machine alone would be. The same commit's `bash .ci/run` pinned to two cores
+(`taskset -c 6,7`, so `nproc` gives 2) took 77 min 38 s and closed on `55 passed, 0 failed`:
+lint and elab about 2.5 min, formal 5, coverage 22, mutants 40, test 15 (from the folders'
+times); for its first 37 minutes the 8-core run above shared the machine with it.
 
 ## kudu_llrf 1.0
 
 Every feature of the requirements and of the specification is in RTL, wired
 into `kudu_llrf` and exercised by a top-level test. Figures below were
-measured by `bash .ci/run` on commit a20f7fc (its log's `MEASURED` lines) unless a row names another.
+measured by `bash .ci/run` on commit 5780898 (its log's `MEASURED` lines) unless a row names another. Later commits change documents, the `synth-<top>` target and the companion unit benches' short-reset code (one shared driver; the seven runs re-run with identical RESULT lines).
 
 Sign-off targets (run by CI except `pnr` and `synth-<top>`):
 
@@ -88,10 +92,10 @@ Sign-off targets (run by CI except `pnr` and `synth-<top>`):
 |---|---|---|
 | `make lint` | Verilator -Wall, slang -Wextra (also with the formal blocks), Verible format, docutils on every specification: clean, all six tops | clean |
 | `make elab` | Yosys read_slang, `check -assert`, no latch cells: clean, all six tops | clean |
-| `make formal` | 27 of 27 SymbiYosys proofs (k-induction, PDR): the control units' key properties, each companion's swap or latch property, and on `kudu_llrf` with the datapath stubbed (`top.sby`): drive only in fill and flattop samples of a loaded, unaborted pulse; the active set changes only at the load; one completion and one interrupt per accepted trigger. Every property is also concurrent SVA run in Verilator (bound into every top-level build) | all proved |
-| `make coverage` | 99.9 % of RTL lines (2,586 of 2,588) and 99.7 % of branches (1,101 of 1,104) over every `rtl/*.sv` after the 27 listed exclusions (93.7 %, 2,588 of 2,762, and 95.1 %, 1,115 of 1,173, before them); 77 of 77 test-plan cover points; per top in the target's report | 90 %, 90 %, all |
+| `make formal` | 31 of 31: 27 SymbiYosys proofs (k-induction, PDR) of the control units' key properties, each companion's swap or latch property, and on `kudu_llrf` with the datapath stubbed (`top.sby`): drive only in fill and flattop samples of a loaded, unaborted pulse and zero from the third cycle after a synchronized interlock in any phase; the active set changes only at the load; one completion and one interrupt per accepted trigger; and the 4 witnesses of `top.sby` (a driven sample, an abort, a load, a completion), each counted only when reached, so no top-level proof passes vacuously. Every property is also concurrent SVA run in Verilator (bound into every top-level build), guarded so that none fires after a reset of any width | all proved, all witnesses reached |
+| `make coverage` | 99.9 % of RTL lines (2,603 of 2,605) and 99.7 % of branches (1,107 of 1,110) over every `rtl/*.sv` after the 26 listed exclusions (93.7 %, 2,604 of 2,778, and 95.2 %, 1,121 of 1,177, before them); 79 of 79 test-plan cover points; per top in the target's report | 90 %, 90 %, all |
 | `make mutants` | `kudu_llrf` draw of 30 (M04 redrawn on b6aa28e, its line having gone): 27 killed, 2 proved equivalent with eqy, 1 waived; companion draw of 10 (one control and one datapath fault per block): 8 killed, 2 proved equivalent with eqy; none unresolved (`tests/mutants/mutants.tsv`) | at most 2 waived |
-| `make pnr` | on a layout of commit 7fd7b8f, whose kudu_llrf RTL differs from this commit only by one assertion inside an `ifndef SYNTHESIS` section and a `ifndef KUDU_TYPES_ONLY` guard around the package's pole tables (`git diff 7fd7b8f -- $(cat rtl/kudu_llrf.f)`), neither of which synthesis sees, so the netlist is the same: every net routed, 0 DRC, 0 global-route overflow, 0 antenna nets; setup slack +185 ps (WC) and +1,154 ps (BC), hold slack +57 ps (WC) and +27 ps (BC), with 400 ps delays on every port; 62,598 cells, 8,573 µm²; its routed netlist passes `top_closed_loop` at gate level in Verilator (`pnr-gl-harness`) and, started from X in Icarus, leaves reset with every control output known, the monitor port included (`pnr-gl-reset`, run from this commit on that layout) | routed, no DRC, no negative slack at WC and BC |
+| `make pnr` | the full stock flow on commit 2d290b0, whose kudu_llrf RTL and constraints differ from this commit only inside assertion sections and comments: Yosys read_slang with SYNTHESIS, `proc`, `flatten`, `write_verilog -noattr` give identical netlists from both; then `pnr-check`, `pnr-gl-harness` and `pnr-gl-reset` run from this commit on that layout (`PNR_SKIP_FLOW=1`): every net routed, 0 DRC, 0 global-route overflow, 0 antenna nets; setup slack +187 ps (WC) and +982 ps (BC), hold slack +59 ps (WC) and +25 ps (BC), with -max 400 ps and -min 0 ps (inputs) / −30 ps (outputs) delays on every port, all 208 inputs and 650 outputs with a -min delay in the final constraints; port paths' hold slack +196 / +343 ps (WC, in / out) and +72 / +179 ps (BC); 67,357 cells, 8,949 µm²; its routed netlist passes `top_closed_loop` at gate level in Verilator (`pnr-gl-harness`, 2,874 samples against the model) and, started from X in Icarus, leaves reset with every control output known, the monitor port included (`pnr-gl-reset`) | routed, no DRC, no negative slack at WC and BC |
 
 Figures measured by `make test` (each line of the run's log starting
 `MEASURED`), against the targets of the requirements:
@@ -105,7 +109,7 @@ Figures measured by `make test` (each line of the run's log starting
 | exact pole E_k against exp(−ω½T)·e^(iΔω_kT), 3,176 (a, d) pairs | magnitude 2^-32.99, phase 2^-33.47 | 2^-31 (specification 6.7) | `model_selfcheck`; RTL bit for bit in `unit_pole` |
 | pulses with mixed settings over mid-pulse descriptor rewrites | 0 over 241 rewrites, 260 pulses | none over at least 200 | `top_rewrites` |
 | read stall of 16 µs at every phase against the tick | ridden out at all 26 phases (`top_stall`); the longest ridden out at the worst of 25 phases is 16.94 µs (`unit_prefetch_stall16`); 17.0 µs from mid-sample | 16 µs | `top_stall`, `unit_prefetch_stall16` |
-| longest write stall ridden out without capture overflow (AW/W held; B held) | 16.5 µs; 18.0 µs | 16 µs | `top_stall` |
+| write stall of 16 µs at every phase against the tick and the capture push (AW/W held; B held) | ridden out at all 31 phases on each channel (16 spread over the sample, 15 around the push); at the worst phase (AW/W: two cycles after the push) the longest ridden out is 16.98 µs (AW/W) and 18.95 µs (B); 17.0 µs and 18.0 µs from mid-sample | 16 µs | `top_stall` |
 | emulator update time | 41 cycles | at most 64 | `unit_emulator` |
 | interlock pin to drive zero | 5 cycles (2 of them the synchronizer) | 4 after the synchronized edge | `top_errors` |
 | abort index of every abort kind | equal to the model's prediction from the bus event's cycle, every case | exact | `top_errors`, `unit_seq` |
@@ -113,13 +117,13 @@ Figures measured by `make test` (each line of the run's log starting
 
 Companion blocks (each figure from the run or target named):
 
-| block | latency | with kudu_llrf | synthesis at 2,000 ps (`make synth-<top>`, floorplan) |
+| block | latency | with kudu_llrf | at 2,000 ps after clock-tree synthesis and hold repair, placement-estimated wires, port delays -max 400 ps, -min 0 / −30 ps (`make synth-<top>`) |
 |---|---|---|---|
-| `kudu_vsum` | strobe to IF 12 cycles (`unit_vsum`) | strobe to DAC 30 cycles with adc_delay 12 (`bench_vsum`, `system_bench`) | 35,384 cells, 4,466 µm², setup +540 ps, hold +31 ps |
-| `kudu_predistort` | 12 cycles (`unit_predistort`) | flattop field error 6,727 LSB rms in bypass, 0.73 LSB rms with the inverse table, Saleh klystron (`bench_predistort`) | 20,240 cells, 4,064 µm² (four RAM macros included), setup +648 ps, hold +8 ps |
-| `kudu_lsq` | one row per sample at SAMPLE_DIV ≥ 128 (`unit_lsq`) | ω½T −5.1·10⁻⁴ relative over the decay, detuning 1.5 Hz worst row; fill ω½T 7.2·10⁻⁴, F 1.9·10⁻³ (`bench_lsq`, NumPy solving Eq. (8)) | 26,236 cells, 3,417 µm², setup +683 ps, hold +31 ps |
-| `kudu_detune_est` | 96 cycles per sample, 600 to the per-pulse record (`unit_detune_est`) | ω½T within 1.42·10⁻⁴ of the programmed value, per-sample detuning within 0.996 of the bound (`bench_detune_est`) | 37,353 cells, 4,792 µm², setup +330 ps, hold +31 ps |
-| `kudu_interlock` | 4 cycles from the sample's mon_valid to the trip (`unit_interlock`) | monitor sample to zero drive 9 cycles; field trip and quench abort at the predicted index (`bench_interlock`) | 19,623 cells, 2,493 µm², setup +265 ps, hold +31 ps |
+| `kudu_vsum` | strobe to IF 12 cycles (`unit_vsum`) | strobe to DAC 30 cycles with adc_delay 12 (`bench_vsum`, `system_bench`) | fails: the hold repair stops at the resizer's buffer limit (7,394 hold buffers, 20 % of the instances) with hold −91 ps (BC) and −60 ps (WC) left on port-fed flops; setup +342 ps (WC) before it; 34,485 cells after synthesis |
+| `kudu_predistort` | 12 cycles (`unit_predistort`) | flattop field error 6,727 LSB rms in bypass, 0.73 LSB rms with the inverse table, Saleh klystron (`bench_predistort`) | 22,412 cells, 4,218 µm² (four RAM macros included), setup +404 ps, hold +0.2 ps |
+| `kudu_lsq` | one row per sample at SAMPLE_DIV ≥ 128 (`unit_lsq`) | ω½T −5.1·10⁻⁴ relative over the decay, detuning 1.5 Hz worst row; fill ω½T 7.2·10⁻⁴, F 1.9·10⁻³ (`bench_lsq`, NumPy solving Eq. (8)) | 29,516 cells, 3,708 µm², setup +421 ps, hold +0.3 ps |
+| `kudu_detune_est` | 96 cycles per sample, 600 to the per-pulse record (`unit_detune_est`) | ω½T within 1.42·10⁻⁴ of the programmed value, per-sample detuning within 0.996 of the bound (`bench_detune_est`) | 40,237 cells, 5,070 µm², setup +130 ps, hold +0.02 ps |
+| `kudu_interlock` | 4 cycles from the sample's mon_valid to the trip (`unit_interlock`) | monitor sample to zero drive 9 cycles; field trip and quench abort at the predicted index (`bench_interlock`) | 24,335 cells, 2,838 µm², setup +67 ps, hold +0.1 ps |
 
 `system_bench` chains every block (eight probes into `kudu_vsum` into
 `kudu_llrf`, its DAC into `kudu_predistort` and a klystron model, its monitor
@@ -133,8 +137,14 @@ Test runs: every `make run-<name>` of the test fragments (`tb/*/test.mk`,
 more unit runs per unit, a bench per companion block, `system_bench`, and the
 top-level cases `top_closed_loop`, `top_back_to_back`, `top_lengths`,
 `top_rewrites`, `top_stall`, `top_errors`, `top_saturation`, `top_reset`,
-`top_exact_pole`, `top_adc_delay`, `top_emu_sat` (their programs in
-`tests/cases/`). All run with Verilator's assertions on and random initial
+`top_exact_pole`, `top_adc_delay`, `top_emu_sat`, `top_last_push`,
+`top_late_trigger`, `top_interlock_idle` (their programs in `tests/cases/`),
+and the reset bench `tb/reset/` (`reset_trigger_div128`,
+`reset_trigger_div500`: `trig_i` held high through a reset in every phase;
+`reset_short`: resets shorter than a cycle, at a clock edge and before the
+first edge, from random state, with the top-level properties bound). Every
+unit bench of a companion block starts with short resets of four shapes from
+random state. All run with Verilator's assertions on and random initial
 state, on fixed seeds.
 
 
@@ -145,8 +155,9 @@ without failing CI.
 
 - After a pulse that ends on a fill or flattop sample (decay_len = 0) the DAC
   holds that sample's drive for the rest of its sample period, after `busy_o`
-  has fallen; it returns to zero at the next DAC update (specification 8.1).
-  The top-level drive proof is stated per sample for this reason.
+  has fallen; it returns to zero at the next DAC update, or three cycles after
+  a synchronized `interlock_i` (specification 8.1). The top-level drive proof
+  is stated per sample for this reason.
 - Liveness is not proved: `top.sby` proves that accepted triggers and
   completions pair up, not that every trigger completes; the top-level runs
   show every pulse completing.
@@ -157,7 +168,15 @@ without failing CI.
 - The harness reports, instead of predicting, an outcome that hinges on a
   latency the specification does not fix (last descriptor beat to acceptance,
   a table beat to the staging register, a capture entry freed in a push's own
-  cycle); no case hit one.
+  cycle); no case hit one. Its capture-occupancy predictor frees an entry at
+  the bus handshake of the v burst's last W beat, while the block frees it when
+  its AXI master takes that beat (up to two beats earlier, specification 9):
+  a stall at the edge of overflow could be predicted to overflow where the
+  block rides it out; the fixed seeds hit no such case.
+- `top_late_trigger` places its done-cycle trigger from the status-B-to-done
+  delay measured on an earlier pulse, and the predictor takes interlock edges
+  only during a pulse: an interlock held high across the next trigger is not
+  modelled (no case does it).
 - The capture buffers of an aborted pulse are checked as a written prefix
   within the capture FIFO's depth before the abort index, not word for word.
 - `kudu_pole` meets its first-sample deadline with 3 cycles to spare at
@@ -167,7 +186,10 @@ without failing CI.
 - The status record is held three times (sequencer, `status_o`, the capture
   unit's copy): area that could be trimmed.
 - STATE_W is tested at 32 and 24 (`unit_emulator_w24`); other widths of the
-  accepted range (DATA_W + 2 to 32) are not run.
+  accepted range (DATA_W + 2 to 32) are not run. The emulator's accuracy
+  (within 4 LSB of double precision, 1 LSB of |v_0|·exp(−ω½kT)) holds at 32
+  only: a narrower state stalls in decay at
+  0.5/ω½T state LSB (specification 2 and 6.4).
 - The netlist gate-level run uses stand-in flip-flop models in Verilator
   (`flow/pnr/kudu_gl_flops.v`): Verilator 5.052 mis-orders the library's
   asynchronous-reset flip-flop primitives; Icarus uses the library's own.
@@ -185,16 +207,29 @@ without failing CI.
   its bound on `bench_detune_est`; ω½T misses 0.1 % near the ends of the
   detuning range (about 19 kHz), as its specification states; its sums are
   held twice.
-- The companion blocks' timing is from `make synth-<top>` at floorplan only;
-  none of them has been placed and routed by a project target.
+- The companion blocks' timing is from `make synth-<top>` after clock-tree
+  synthesis on placement-estimated wires; none of them has been routed by a
+  project target. The hold repair pads port paths to zero margin only (hold
+  +0.02 to +0.3 ps), so routing will move those figures.
+- `make synth-kudu_vsum` fails: with inputs' `-min` 0 measured against the
+  ideal clock at the port while its flops sit behind 209 to 323 ps of clock
+  tree, 1,562 port-fed endpoints (the 364-bit active set from `cfg_i`, the
+  `ch_data_i` registers, 744 reset pins) need padding, and the hold repair
+  stops at the resizer's buffer limit with hold −91 ps left (one attempt; a
+  source-latency model of the driving flops' clock in every top's
+  constraints would need a new `kudu_llrf` layout, not made).
 - `kudu_pole` and `kudu_monitor` are in no mutant draw: the `kudu_llrf` draw
   kept its candidate filter and only redrew a line that had gone.
 - `kudu_interlock_trip`'s run-counter (255), trip-count (65,535) and quiet-timer
   (2^24 − 1) saturations are not reached by `unit_interlock` (2 lines and 3
   branches uncovered, not excluded).
-- The time of `bash .ci/run` on two cores has not been measured this
-  release; the one timed run was on this 8-core machine (figure above). The
-  test binaries build one per core; coverage (8), mutants (4) and formal (4)
-  keep fixed job counts.
+- The two-core CI time (77 min 38 s) was measured on two cores of this 8-core
+  machine with other work on the remaining cores, not on a two-core machine;
+  coverage, formal and mutants follow `nproc` (formal and mutants at most 4).
 - Each companion bench and `system_bench` runs one seed; `system_bench` has
   no AXI error, stall, interlock clear or quench trip.
+- `unit_lsq`'s short-reset case could not be shown failing before the
+  companion assertion guards: `kudu_lsq`'s assertions already had them; it was
+  shown failing with its guards removed.
+- The worst phase of the write-stall sweep moves by a few cycles with the
+  seed (the memory's random AW/W ready); the figures are from seed 106.
