@@ -80,15 +80,22 @@ if issues is None:
 elif int(issues.group(1)):
     problems.append(f"{issues.group(1)} constraint issues (KUDU constraint_issue lines in the log)")
 slack = {}
+
+
+def read_slack(line, key, what):
+    """One slack line of the sign-off log into slack[key]; missing or negative is a problem."""
+    found = re.search(rf"^KUDU {line} (-?[0-9.]+)$", signoff, re.M)
+    if found is None:
+        problems.append(f"no figure for the {what}")
+        return
+    slack[key] = float(found.group(1))
+    if slack[key] < 0:
+        problems.append(f"negative {what}: {found.group(1)} ps")
+
+
 for corner in CORNERS:
     for check in ("setup", "hold"):
-        found = re.search(rf"^KUDU slack {corner} {check} (-?[0-9.]+)$", signoff, re.M)
-        if found is None:
-            problems.append(f"no {check} slack figure at {corner}")
-            continue
-        slack[corner, check] = float(found.group(1))
-        if slack[corner, check] < 0:
-            problems.append(f"negative {check} slack at {corner}: {found.group(1)} ps")
+        read_slack(f"slack {corner} {check}", (corner, check), f"{check} slack at {corner}")
 # Port hold: every data input and output has a -min delay in the final SDC (else the -max one
 # bounds hold too and the check cannot fail), and the paths from and to the ports meet hold.
 for kind in ("input", "output"):
@@ -100,13 +107,8 @@ for kind in ("input", "output"):
                         f"{found.group(1)} of {found.group(2)}")
 for corner in CORNERS:
     for ports in ("inputs", "outputs"):
-        found = re.search(rf"^KUDU port_hold {corner} {ports} (-?[0-9.]+)$", signoff, re.M)
-        if found is None:
-            problems.append(f"no hold slack figure for the {ports} at {corner}")
-            continue
-        slack[corner, ports] = float(found.group(1))
-        if slack[corner, ports] < 0:
-            problems.append(f"negative hold slack of the {ports} at {corner}: {found.group(1)} ps")
+        read_slack(f"port_hold {corner} {ports}", (corner, ports),
+                   f"hold slack of the {ports} at {corner}")
 nets = re.search(r"^KUDU nets signal (\d+) unrouted (\d+)$", signoff, re.M)
 unrouted = None
 if nets is None or int(nets.group(1)) == 0:
