@@ -129,6 +129,25 @@ passes a two-flop synchronizer. No unit synchronizes the release of
 converter interface retimes them outside the block. All outputs come from
 flops.
 
+Outputs in reset. While ``rst_ni`` is low every output below holds its reset
+value, set asynchronously, and keeps it after the release until the block next
+drives it:
+
+- ``adc_strobe_o``, ``dac_update_o``, ``emu_v_valid_o``, ``mon_valid_o``,
+  ``irq_o`` and ``busy_o`` low; ``phase_o`` idle;
+- ``dac_i_o`` and ``dac_q_o`` zero (drive zero, 8.2);
+- ``emu_if_o``, ``emu_v_i_o`` and ``emu_v_q_o`` zero. The emulator restarts
+  from zero state (6.4) and these three change only in the cycle of
+  ``emu_v_valid_o`` (6.6), so they read zero from the reset until the
+  emulator's first update after the release;
+- ``status_o`` zero, ``written`` and ``wr_err`` included (5.4);
+- ``mon_u_*_o``, ``mon_v_*_o``, ``mon_index_o``, ``mon_phase_o``,
+  ``mon_first_o`` and ``mon_last_o`` zero; they change only with
+  ``mon_valid_o`` (6.9);
+- on ``axi_req_o``, ARVALID, AWVALID and WVALID low, as AXI requires. Its
+  other request fields carry no meaning while their channel's VALID is low,
+  and BREADY and RREADY may take either value in reset.
+
 4. Configuration struct ``cfg_t``
 =================================
 
@@ -592,6 +611,8 @@ p      IF sample
 
 Negation saturates as in 6.2. The emulator recomputes its IF output after each
 update, for the phase of the next tick, and holds it until then (``emu_if_o``).
+``emu_v_i_o`` and ``emu_v_q_o`` likewise change only with ``emu_v_valid_o``
+and hold the update's v_k until the next one.
 
 6.7 Exact pole
 --------------
