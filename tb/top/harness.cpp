@@ -403,6 +403,27 @@ class Bench {
     return status;
   }
 
+  // The fields of a status_o that are not zero, each as " name=value".
+  static std::string nonzero_status_fields(const StatusOut& status) {
+    std::string fields;
+    auto field = [&fields](const char* name, uint64_t value) {
+      if (value != 0) fields += std::string(" ") + name + "=" + std::to_string(value);
+    };
+    field("tag", status.rec.tag);
+    field("pulse_count", status.rec.pulse_count);
+    field("flags", status.rec.flags);
+    field("abort_index", status.rec.abort_index);
+    field("sat_count", status.rec.sat_count);
+    field("ignored_trigs", status.rec.ignored_trigs);
+    field("emu_sat_count", status.rec.emu_sat_count);
+    field("reserved", status.rec.reserved);
+    field("peak_drive_sq", status.rec.peak_drive_sq);
+    field("peak_field_sq", status.rec.peak_field_sq);
+    field("written", status.written);
+    field("wr_err", status.wr_err);
+    return fields;
+  }
+
   // ---------------------------------------------------------------------------
   // Block reset
   // ---------------------------------------------------------------------------
@@ -644,6 +665,20 @@ class Bench {
   Cplx dac_prev;
   MonObs mon_prev;
   bool mon_prev_valid = false;
+  // emu_if_o, emu_v_i_o and emu_v_q_o as seen in one cycle.
+  struct EmuOut {
+    int64_t if_sample = 0;
+    Cplx v;
+    bool operator!=(const EmuOut& other) const {
+      return if_sample != other.if_sample || v != other.v;
+    }
+    std::string str() const {
+      return "if " + std::to_string(if_sample) + " v " + std::to_string(v.re) + "," +
+             std::to_string(v.im);
+    }
+  };
+  EmuOut emu_prev;              // the value the emulator's outputs must hold
+  bool emu_prev_valid = false;  // set from the first checked reset cycle on
   std::set<uint64_t> status_slots;
   std::map<uint64_t, uint64_t> last_status_b;  // status slot -> cycle of its last B
   uint64_t last_rd_err_cycle = 0, last_wr_err_cycle = 0;
@@ -835,8 +870,12 @@ class Bench {
       dac_prev = dac;
       return;
     }
+    const EmuOut emu{sext(top->emu_if_o, kDataW),
+                     {sext(top->emu_v_i_o, kDataW), sext(top->emu_v_q_o, kDataW)}};
+    const bool emu_valid = top->emu_v_valid_o;
     if (!rst_n) {
-      // Every control output is reset asynchronously.
+      // Every output the specification fixes in reset (section 3, "Outputs in reset") is reset
+      // asynchronously. AXI payloads, BREADY and RREADY are free there and go unchecked.
       if (dac != Cplx{}) sb.error(cycle, "DAC not zero in reset");
       if (busy) sb.error(cycle, "busy_o high in reset");
       if (irq) sb.error(cycle, "irq_o high in reset");
@@ -844,8 +883,27 @@ class Bench {
       if (top->ar_valid_o || top->aw_valid_o || top->w_valid_o) {
         sb.error(cycle, "AXI valid high in reset");
       }
+      if (strobe) sb.error(cycle, "adc_strobe_o high in reset (spec 3)");
+      if (update) sb.error(cycle, "dac_update_o high in reset (spec 3)");
+      if (emu_valid) sb.error(cycle, "emu_v_valid_o high in reset (spec 3)");
+      if (top->phase_o != flag::kPhIdle) {
+        sb.error(cycle, "phase_o " + std::to_string(top->phase_o) + " in reset, expected idle "
+                        "(spec 3)");
+      }
+      if (emu != EmuOut{}) {
+        sb.error(cycle, "emulator outputs not zero in reset: " + emu.str() + " (spec 3, 6.4)");
+      }
+      const std::string status_fields = nonzero_status_fields(status_now());
+      if (!status_fields.empty()) {
+        sb.error(cycle, "status_o not zero in reset:" + status_fields + " (spec 3, 5.4)");
+      }
+      if (mon != MonObs{}) sb.error(cycle, "monitor outputs not zero in reset (spec 3, 6.9)");
       dac_prev = dac;
       mon_prev_valid = false;
+      // After the release the emulator's outputs must still show the reset value, whatever the
+      // reset showed, until its first update.
+      emu_prev = EmuOut{};
+      emu_prev_valid = true;
       return;
     }
     if (cycle >= debug_from && cycle < debug_to) {
@@ -883,9 +941,15 @@ class Bench {
       cavity.update_ab(coef, cavity_params.f, dac, Cplx{}, false, tick_phase);
       cavity_if = cavity.if_sample((tick_phase + 1) & 3);
     }
-    if (top->emu_v_valid_o) {
-      sb.on_emu_valid(cycle, Cplx{sext(top->emu_v_i_o, kDataW), sext(top->emu_v_q_o, kDataW)});
+    if (emu_valid) sb.on_emu_valid(cycle, emu.v);
+    // The emulator's IF sample and field hold between updates and read zero from the reset to
+    // the first update (6.6); their values at an update are the model's to check.
+    if (emu_prev_valid && !emu_valid && emu != emu_prev) {
+      sb.error(cycle, "emulator outputs left their held value without emu_v_valid_o: held " +
+                          emu_prev.str() + ", now " + emu.str() + " (spec 3, 6.6)");
     }
+    emu_prev = emu;
+    emu_prev_valid = true;
     if (mon_valid) sb.on_mon(cycle, mon);
     // Monitor outputs hold between valids (6.9).
     if (mon_prev_valid && !mon_valid && mon != mon_prev) {
