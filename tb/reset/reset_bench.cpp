@@ -1,8 +1,8 @@
-// Resets of kudu_llrf (through kudu_tb_top, top-level properties bound) against the pulse life
-// cycle of the specification (3, 8.1, 8.2): a trigger line held high across a reset in any
-// phase is no edge, and a reset shorter than a cycle, from random initial state, leaves the
-// block idle with drive zero and fires no assertion; after each, a new rising edge must run a
-// whole pulse. Cases: +case=trigger_held (every phase, resets of 1 to 10 cycles), +case=short_reset.
+// Resets of kudu_llrf (through kudu_tb_top, top-level properties bound) against the specification
+// (3, 5.4, 6.4, 6.6, 8.1, 8.2): every output holds its reset value in reset and up to the first
+// clock edge after the release; the emulator outputs, status_o and the monitor payload read zero
+// until the first pulse; a trigger held across a reset is no edge; a reset shorter than a cycle, from
+// random initial state, fires no assertion. Cases: +case=trigger_held (every phase), +case=short_reset.
 #include <verilated.h>
 
 #include "coverage_write.h"
@@ -36,6 +36,11 @@ constexpr int kAxiAw = 32;
 constexpr uint64_t kMemBytes = 1ull << 20;
 constexpr int kBurstLen = 8;  // kudu_tb_top's BURST_LEN, which both builds keep
 constexpr int kMaxPrints = 40;
+// Where a reset check runs: in reset, after the release before the first clock edge, or in the
+// window from the release to the first pulse (specification 3, "Outputs in reset").
+enum ResetWindow : unsigned { kInReset = 0, kAfterRelease = 1, kNoPulse = 2 };
+// The outputs of that paragraph, in the groups the reset checks report.
+enum OutputGroup : unsigned { kGroupControl = 0, kGroupStrobes, kGroupEmulator, kGroupStatus, kGroupMonitor };
 
 // phase_e of kudu_pkg (specification 8.1).
 enum Phase : int {
@@ -181,6 +186,7 @@ class Bench {
     top_->eval();
     ctx_->timeInc(1);
     ++cycle_;
+    if (top_->rst_ni) clocked_since_release_ = true;
     check_sim();
   }
 
@@ -215,6 +221,7 @@ class Bench {
     top_->eval();
     ctx_->timeInc(1);
     mem_.reset();
+    begin_reset_watch();
     check_sim();
   }
 
@@ -239,6 +246,7 @@ class Bench {
     top_->eval();
     ctx_->timeInc(1);
     mem_.reset();
+    begin_reset_watch();
     ++cycle_;
     rst_n_ = true;
     if (release_while_high) {
@@ -257,6 +265,7 @@ class Bench {
     top_->eval();
     ctx_->timeInc(1);
     mem_.reset();
+    begin_reset_watch();
     check_sim();
   }
 
@@ -362,6 +371,8 @@ class Bench {
     top_->cfg_wr_prot_i = cfg_wr_prot_;
     top_->cfg_adc_delay_i = 0;
     top_->trig_i = trig_;
+    if (trig_ && !trig_applied_ && rst_n_) no_trigger_since_reset_ = false;
+    trig_applied_ = trig_;
     top_->interlock_i = 0;
     top_->irq_ack_i = ack_at_ != 0 && cycle_ == ack_at_;
     top_->adc_data_i = 0;
@@ -444,9 +455,38 @@ class Bench {
                       phase_name(phase), top_->busy_o, static_cast<int>(top_->dac_i_o),
                       static_cast<int>(top_->dac_q_o));
       }
+      check_reset_values("in reset", kInReset);
       seen_phase_ = phase;
       seen_phase_at_ = cycle_;
       return;
+    }
+    // Specification 6.4 and 6.6: after reset the emulator state is zero and it updates with u = 0
+    // until a pulse drives it, so its outputs stay zero until the update of the first pulse sample,
+    // L + 41 cycles after that sample's tick; the window closes at the first pulse phase seen.
+    if (phase == kPhFill || phase == kPhFlattop || phase == kPhDecay) no_pulse_sample_since_reset_ = false;
+    if (!clocked_since_release_) {
+      // No clock edge has run since the release, so every output still holds its reset value
+      // (specification 3). A reset shorter than a cycle is observed only here.
+      verdict_.count();
+      if (!dac_zero || top_->busy_o || phase != kPhIdle || top_->irq_o || top_->mon_valid_o ||
+          top_->ar_valid_o || top_->aw_valid_o || top_->w_valid_o) {
+        report_once(kAfterRelease, kGroupControl,
+                    "not idle with drive zero after the release, before its first clock edge (phase %s, "
+                    "busy %d, irq %d, mon_valid %d, ARVALID %d, AWVALID %d, WVALID %d, dac %d,%d)",
+                    phase_name(phase), top_->busy_o, top_->irq_o, top_->mon_valid_o, top_->ar_valid_o,
+                    top_->aw_valid_o, top_->w_valid_o, sign_extend(top_->dac_i_o), sign_extend(top_->dac_q_o));
+      }
+      check_reset_values("after the release, before its first clock edge", kAfterRelease);
+    } else {
+      if (no_pulse_sample_since_reset_) {
+        check_emulator_zero("with no pulse sample since the reset", kNoPulse);
+      }
+      // Specification 5.4 and 6.9: status_o is zero after reset and the monitor payload changes
+      // only with mon_valid_o, so both read zero until a trigger has started a pulse.
+      if (no_trigger_since_reset_) {
+        check_status_zero("with no trigger since the reset", kNoPulse);
+        check_monitor_zero("with no trigger since the reset", kNoPulse);
+      }
     }
     if (idle_.on) {
       verdict_.count();
@@ -483,6 +523,88 @@ class Bench {
     rec.abort_index = top_->status_abort_index_o;
     rec.ignored_trigs = top_->status_ignored_trigs_o;
     return rec;
+  }
+
+  // Specification 3, "Outputs in reset": the outputs beyond the control check of observe(),
+  // in groups, each group counted once per observed cycle.
+  void check_reset_values(const char* when, ResetWindow window) {
+    verdict_.count();
+    if (top_->adc_strobe_o || top_->dac_update_o || top_->emu_v_valid_o) {
+      report_once(window, kGroupStrobes, "a strobe high %s (adc_strobe %d, dac_update %d, emu_v_valid %d)",
+                  when, top_->adc_strobe_o, top_->dac_update_o, top_->emu_v_valid_o);
+    }
+    check_emulator_zero(when, window);
+    check_status_zero(when, window);
+    check_monitor_zero(when, window);
+  }
+
+  void check_emulator_zero(const char* when, ResetWindow window) {
+    verdict_.count();
+    if (top_->emu_if_o != 0 || top_->emu_v_i_o != 0 || top_->emu_v_q_o != 0) {
+      report_once(window, kGroupEmulator, "emulator output not zero %s (emu_if %d, emu_v %d,%d)", when,
+                  sign_extend(top_->emu_if_o), sign_extend(top_->emu_v_i_o), sign_extend(top_->emu_v_q_o));
+    }
+  }
+
+  // Every field of status_o, the written and wr_err bits included.
+  void check_status_zero(const char* when, ResetWindow window) {
+    verdict_.count();
+    const kudu_tb::StatusRec rec = read_status_o();
+    if (rec.tag != 0 || rec.pulse_count != 0 || rec.flags != 0 || rec.abort_index != 0 ||
+        top_->status_sat_count_o != 0 || rec.ignored_trigs != 0 || top_->status_emu_sat_count_o != 0 ||
+        top_->status_reserved_o != 0 || top_->status_peak_drive_sq_o != 0 || top_->status_peak_field_sq_o != 0 ||
+        top_->status_written_o || top_->status_wr_err_o) {
+      report_once(window, kGroupStatus,
+                  "status_o not zero %s (tag 0x%08x, pulse_count %u, flags 0x%05x, abort_index %u, "
+                  "sat_count %u, ignored_trigs %u, emu_sat_count %u, reserved 0x%08x, peak_drive_sq %u, "
+                  "peak_field_sq %u, written %d, wr_err %d)",
+                  when, rec.tag, rec.pulse_count, rec.flags, rec.abort_index, top_->status_sat_count_o,
+                  rec.ignored_trigs, top_->status_emu_sat_count_o, top_->status_reserved_o,
+                  top_->status_peak_drive_sq_o, top_->status_peak_field_sq_o, top_->status_written_o,
+                  top_->status_wr_err_o);
+    }
+  }
+
+  void check_monitor_zero(const char* when, ResetWindow window) {
+    verdict_.count();
+    if (top_->mon_u_i_o != 0 || top_->mon_u_q_o != 0 || top_->mon_v_i_o != 0 || top_->mon_v_q_o != 0 ||
+        top_->mon_index_o != 0 || top_->mon_phase_o != 0 || top_->mon_first_o || top_->mon_last_o) {
+      report_once(window, kGroupMonitor,
+                  "monitor payload not zero %s (u %d,%d, v %d,%d, index %u, phase %u, first %d, last %d)", when,
+                  sign_extend(top_->mon_u_i_o), sign_extend(top_->mon_u_q_o), sign_extend(top_->mon_v_i_o),
+                  sign_extend(top_->mon_v_q_o), top_->mon_index_o, top_->mon_phase_o, top_->mon_first_o,
+                  top_->mon_last_o);
+    }
+  }
+
+  // A failure of one group in one window is printed and counted once per reset: a held wrong
+  // value would otherwise fail every cycle of the window and hide the other scenarios' prints.
+  void report_once(ResetWindow window, OutputGroup group, const char* fmt, ...)
+      __attribute__((format(printf, 4, 5))) {
+    const uint32_t key = 1u << (window * 8u + group);
+    if ((reported_since_reset_ & key) != 0) return;
+    reported_since_reset_ |= key;
+    char text[512];
+    va_list args;
+    va_start(args, fmt);
+    std::vsnprintf(text, sizeof text, fmt, args);
+    va_end(args);
+    verdict_.fail(cycle_, "%s", text);
+  }
+
+  // A DATA_W-bit port value as a signed number.
+  static int sign_extend(uint32_t value) {
+    const uint32_t mask = (1u << kDataW) - 1u, sign = 1u << (kDataW - 1);
+    return static_cast<int>(((value & mask) ^ sign)) - static_cast<int>(sign);
+  }
+
+  // A reset has begun: the reset values are due until the first clock edge after the release,
+  // and the zero windows of the emulator, status_o and the monitor are open again.
+  void begin_reset_watch() {
+    clocked_since_release_ = false;
+    no_trigger_since_reset_ = true;
+    no_pulse_sample_since_reset_ = true;
+    reported_since_reset_ = 0;
   }
 
   void begin_pulse_watch() {
@@ -561,6 +683,13 @@ class Bench {
   std::vector<uint32_t> mon_indices_;
   bool irq_prev_ = false;
   uint64_t ack_at_ = 0;
+  // Reset watch (specification 3, 5.4, 6.4): none is armed before the first reset, since the
+  // model starts from random state.
+  bool clocked_since_release_ = true;
+  bool no_trigger_since_reset_ = false;
+  bool no_pulse_sample_since_reset_ = false;
+  bool trig_applied_ = false;
+  uint32_t reported_since_reset_ = 0;  // one bit per window and group
 };
 
 // Brings a bench out of a plain reset of a few cycles into idle with trig_i low.
