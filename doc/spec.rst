@@ -511,8 +511,8 @@ output to the IF mux and the monitor is v rounded to DATA_W:
 Saturation flags of an update, registered with ``v_valid_o`` and held until
 the next update: ``state_sat`` when
 either ``sat_S`` clipped, ``out_sat`` when either component of ``v_out``
-clipped or the IF sample's negation (6.6) clipped. They feed the pulse
-statistics of 6.8.
+clipped or the IF sample's negation (6.6) clipped; both are low from reset
+until the first update. They feed the pulse statistics of 6.8.
 
 Update schedule: the emulator takes u_k at sample k's DAC update and finishes
 in 41 cycles (limit 64; measured as ``emu_update_cycles`` by

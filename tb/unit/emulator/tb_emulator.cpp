@@ -1,10 +1,8 @@
-// Unit test of kudu_emulator against kudu::Emulator bit for bit, with the (A, B)
-// coefficients of either pole form taken from the model: TESLA and random sets over
-// fill, flattop and decay, beam window, state clear, pulses back to back, state and
-// output saturation flags, reset in operation, update time; decay envelopes of both
-// forms. +trace=<file> writes the RTL output trace for the double-precision check,
-// +decay_exp and +decay_first run the MAX_SAMPLES decays of the two forms. STATE_W is
-// a build parameter (TB_STATE_W with the same -GSTATE_W); envelopes need 32.
+// Unit test of kudu_emulator against kudu::Emulator bit for bit, (A, B) of either pole form
+// from the model: TESLA, random, saturating and back-to-back pulses with beam and state clear,
+// reset in operation, outputs in reset and held between updates, update time, decay envelopes.
+// +trace=<file> writes the RTL trace for the double-precision check; +decay_exp, +decay_first
+// run the MAX_SAMPLES decays of both forms. STATE_W: -GSTATE_W with TB_STATE_W; envelopes need 32.
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -67,6 +65,14 @@ struct PulseSpec {
   bool decay_check = false;    // check the first-order decay envelope |E|^k
 };
 
+// What the unit shows outside v_valid_o: the last update's output, IF sample and
+// flags (6.4, 6.6), or zero output and IF sample from a reset to the first update.
+struct HeldOutputs {
+  kudu::Cplx v;
+  int64_t if_sample = 0;
+  bool state_sat = false, out_sat = false;
+};
+
 struct Stats {
   long samples = 0, pulses = 0, exact_pulses = 0, firsts = 0, beam_samples = 0, resets = 0;
   long state_sat = 0, out_sat = 0, neg_only_out_sat = 0;
@@ -92,10 +98,15 @@ class Bench {
     return c;
   }
 
+  // The reset abandons any update in flight; clock() checks the outputs at once when
+  // rst_ni falls and in every cycle in reset, and here they are checked again right
+  // after the release, before any edge.
   void reset(int hold) {
     dut_->upd_i = 0;
     dut_->rst_ni = 0;
     dut_->eval();
+    in_flight_valid_ = false;
+    updated_since_reset_ = false;
     for (int iter = 0; iter < hold; ++iter) {
       clock();
       checker_.expect(!dut_->v_valid_o, "no v_valid_o in reset");
@@ -106,7 +117,10 @@ class Bench {
     detuning_.reset();
     held_ = kudu::PoleCoef{};
     want_if_ = 0;
+    expected_held_ = HeldOutputs{};
     checker_.expect(dut_->if_o == 0 && !dut_->v_valid_o && !dut_->busy_o, "after reset: if_o zero, idle");
+    checker_.expect(dut_->v_re_o == 0 && dut_->v_im_o == 0, "%s: after reset: v_re_o, v_im_o zero, got %lld%+lldi",
+                    where().c_str(), (long long)sx(dut_->v_re_o), (long long)sx(dut_->v_im_o));
     ++stats_.resets;
   }
 
@@ -198,6 +212,9 @@ class Bench {
                             static_cast<int64_t>(kudu::round_half_up(model_.state().im, shift)) != want.im;
     if (want_out_sat && !round_clip) ++stats_.neg_only_out_sat;
     ++stats_.samples;
+    // What the outputs hold from this update's v_valid_o on, for clock()'s checks.
+    in_flight_ = HeldOutputs{want, want_if, want_state_sat, want_out_sat};
+    in_flight_valid_ = true;
 
     kudu::Cplx got;
     bool seen = false;
@@ -263,9 +280,52 @@ class Bench {
   Stats stats_;
 
  private:
+  // One clock period, with the per-cycle output checks made before its rising edge,
+  // on the values the cycle shows with its inputs applied.
   void clock() {
+    check_outputs();
     kudu_unit::clock_cycle(dut_.get());
     watchdog_.tick();
+  }
+
+  // Outputs in reset (section 3: emu_v_i_o, emu_v_q_o and emu_if_o zero, emu_v_valid_o
+  // low; 6.4: zero state, no update, both flags low) and between updates (6.4, 6.6: v_re_o, v_im_o,
+  // if_o and both flags change only with v_valid_o). Expected values are the model's
+  // at the last update or the reset's; the values in the v_valid_o cycle itself are
+  // sample()'s check.
+  void check_outputs() {
+    const kudu::Cplx got{sx(dut_->v_re_o), sx(dut_->v_im_o)};
+    const int64_t got_if = sx(dut_->if_o);
+    const std::string at = where();
+    if (!dut_->rst_ni) {
+      checker_.expect(got == kudu::Cplx{} && got_if == 0 && !dut_->v_valid_o && !dut_->busy_o &&
+                          !dut_->state_sat_o && !dut_->out_sat_o,
+                      "%s: in reset, want v and if zero, v_valid_o, busy_o and both flags low; got v=%lld%+lldi "
+                      "if=%lld v_valid_o=%d busy_o=%d sat=%d/%d",
+                      at.c_str(), (long long)got.re, (long long)got.im, (long long)got_if, int(dut_->v_valid_o),
+                      int(dut_->busy_o), int(dut_->state_sat_o), int(dut_->out_sat_o));
+      return;
+    }
+    if (dut_->v_valid_o) {
+      checker_.expect(in_flight_valid_, "%s: v_valid_o with no update in flight", at.c_str());
+      if (in_flight_valid_) expected_held_ = in_flight_;
+      in_flight_valid_ = false;
+      updated_since_reset_ = true;
+      return;
+    }
+    const HeldOutputs& want = expected_held_;
+    checker_.expect(got == want.v && got_if == want.if_sample && bool(dut_->state_sat_o) == want.state_sat &&
+                        bool(dut_->out_sat_o) == want.out_sat,
+                    "%s: outputs held %s, want v=%lld%+lldi if=%lld sat=%d/%d, got v=%lld%+lldi if=%lld sat=%d/%d",
+                    at.c_str(), updated_since_reset_ ? "between updates" : "from the reset to the first update",
+                    (long long)want.v.re, (long long)want.v.im, (long long)want.if_sample, want.state_sat,
+                    want.out_sat, (long long)got.re, (long long)got.im, (long long)got_if, int(dut_->state_sat_o),
+                    int(dut_->out_sat_o));
+  }
+
+  std::string where() const {
+    return pulse_name_.empty() ? std::string("before the first pulse")
+                               : pulse_name_ + " sample " + std::to_string(index_);
   }
 
   std::unique_ptr<Vkudu_emulator> dut_;
@@ -280,6 +340,10 @@ class Bench {
   long index_ = 0;
   int phase_ = 0;
   int64_t want_if_ = 0;
+  HeldOutputs expected_held_;  // outside v_valid_o
+  HeldOutputs in_flight_;      // the model's result of the update in flight
+  bool in_flight_valid_ = false;
+  bool updated_since_reset_ = false;
 };
 
 // The TESLA set: ω½T = 2π·217 Hz·1 µs, F = 2·ω½T (real), drive 0.8 FS in fill and
@@ -474,6 +538,7 @@ int main(int argc, char** argv) {
                                : kEnvelopeChecks  ? "unit_emulator"
                                                   : width_run;
   kudu_unit::Checker checker(run_name);
+  checker.set_kind_cap(4);  // a fault seen in every cycle leaves room for the other kinds' prints
   if (!kEnvelopeChecks && (!trace_path.empty() || decay_exp || decay_first))
     checker.fail_now("+trace, +decay_exp and +decay_first need STATE_W = 32");
   FILE* trace = nullptr;
