@@ -45,10 +45,14 @@ COMPANION_KIND = {
     "kudu_detune_est_acc.sv": "datapath", "kudu_detune_est_solve.sv": "datapath",
     "kudu_detune_est_div.sv": "datapath",
 }
-# Each section of mutants.tsv: its id prefix, its units and its draw's size and mix.
+# Each section of mutants.tsv: its id prefix, its units, its draw's size and mix, and how
+# many of its survivors a written reason alone may resolve. The reported faults (R) are not
+# drawn: each is a fault once found to pass every test, kept with the run that now catches
+# it, so it has no fixed size and no waiver.
 SECTIONS = {
-    "M": ("kudu_llrf", UNIT_KIND, {"control": 15, "datapath": 15}),
-    "C": ("companion", COMPANION_KIND, {"control": 5, "datapath": 5}),
+    "M": ("kudu_llrf", UNIT_KIND, {"control": 15, "datapath": 15}, 2),
+    "C": ("companion", COMPANION_KIND, {"control": 5, "datapath": 5}, 2),
+    "R": ("reported", {**UNIT_KIND, **COMPANION_KIND}, None, 0),
 }
 DECL = re.compile(r"^(logic|wire|reg|int|localparam|parameter|typedef|genvar|input|output|"
                   r"inout|function|endfunction|(\w+_pkg::)?\w+_[et]\s+\w)\b")
@@ -95,7 +99,7 @@ def candidates(units, blocks):
 
 
 COLUMNS = ["id", "file", "old", "new", "kind", "run", "equivalent", "waiver"]
-MAX_WAIVED = 2  # the requirement's limit on survivors resolved by a written reason alone, per draw
+KINDS = ("control", "datapath")
 
 
 def read_table(path):
@@ -119,8 +123,8 @@ def read_table(path):
             problems.append(f"{row['id']}: id names no section ({', '.join(SECTIONS)})")
             continue
         row["section"] = section
-        _title, units, size = SECTIONS[section]
-        if row["kind"] not in size:
+        _title, units, _size, _waivable = SECTIONS[section]
+        if row["kind"] not in KINDS:
             problems.append(f"{row['id']}: kind {row['kind']!r}")
         if os.path.basename(row["file"]) not in units:
             problems.append(f"{row['id']}: {row['file']} is not a unit of its section")
@@ -132,14 +136,14 @@ def read_table(path):
     ids = [r["id"] for r in rows]
     for dup in sorted(set(i for i in ids if ids.count(i) > 1)):
         problems.append(f"{dup}: id used twice")
-    for section, (title, _units, size) in SECTIONS.items():
-        for kind, count in size.items():
+    for section, (title, _units, size, waivable) in SECTIONS.items():
+        for kind, count in (size or {}).items():
             drawn = sum(r["section"] == section and r["kind"] == kind for r in rows)
             if drawn != count:
                 problems.append(f"{title}: {drawn} {kind} rows, the draw has {count}")
         waivers = sum(r["section"] == section and bool(r["waiver"]) for r in rows)
-        if waivers > MAX_WAIVED:
-            problems.append(f"{title}: {waivers} waivers, at most {MAX_WAIVED} allowed")
+        if waivers > waivable:
+            problems.append(f"{title}: {waivers} waivers, at most {waivable} allowed")
     return rows, problems
 
 
@@ -312,14 +316,14 @@ def main():
             print(f"{row['id']:5s} {row['kind']:8s} {row['run']:24s} {status:10s} {secs:4.0f}s  {detail}",
                   flush=True)
     ok = errors == 0
-    for section, (title, _units, _size) in SECTIONS.items():
+    for section, (title, _units, _size, waivable) in SECTIONS.items():
         total = sum(r["section"] == section for r in rows)
         if not total:
             continue
         got = {s: count[s][section] for s in statuses}
         resolved = got["killed"] + got["equivalent"] + got["waived"]
         ok = ok and got["error"] == 0 and got["survived"] == 0 and resolved == total \
-            and got["waived"] <= MAX_WAIVED
+            and got["waived"] <= waivable
         print(f"MEASURED mutants_{title}_killed={got['killed']}/{total} equivalent={got['equivalent']} "
               f"waived={got['waived']} survivors={got['survived']} errors={got['error']}")
     total = len(rows)
@@ -328,7 +332,7 @@ def main():
     print(f"MEASURED mutants_killed={got['killed']}/{total} equivalent={got['equivalent']} "
           f"waived={got['waived']} survivors={got['survived']}")
     print(f"RESULT {'PASS' if ok else 'FAIL'} mutants: {got['killed']} killed, "
-          f"{got['equivalent']} proved equivalent, {got['waived']} waived (at most {MAX_WAIVED} per draw), "
+          f"{got['equivalent']} proved equivalent, {got['waived']} waived (at most 2 per draw, none reported), "
           f"{got['survived']} unresolved survivors, {errors} errors")
     return 0 if ok else 1
 
