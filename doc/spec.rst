@@ -1342,7 +1342,7 @@ run                            what it shows
                                enables, role taken at the DAC load, force-zero; latency
 ``unit_detuning``              the broken line against the model, saturation, held phases
 ``unit_emulator``              bit for bit against the model, 32 pulses; update time; decay
-                               envelope \|E\|^k
+                               envelope \|E\|^k; outputs in reset and held between updates
 ``unit_emulator_w24``          the same at STATE_W = 24
 ``unit_emulator_dp``           the RTL emulator's output against double precision, both forms
 ``unit_emulator_decay_exp``    exact form: a MAX_SAMPLES TESLA decay within 1 LSB of
@@ -1378,12 +1378,20 @@ run                            what it shows
 
 Every top-level run checks the monitor port and the whole 32-byte status
 record against the model, and the abort index of every abort kind exactly,
-from the bus event's cycle (8.1).
+from the bus event's cycle (8.1). It also checks, in every reset cycle, each
+output value that section 3 fixes in reset, and that the emulator's outputs
+hold between updates and read zero from a release to the first update. The
+reset bench (``reset_trigger_div128``, ``reset_trigger_div500``,
+``reset_short``) checks the same reset values, also right after the release of
+a reset shorter than a cycle, and zero emulator outputs, ``status_o`` and
+monitor payload until the first pulse after a reset.
 
 Sign-off targets: ``make formal`` proves the control units' key properties
 (``flow/formal``); ``make coverage`` measures RTL line and branch coverage
 and the test plan's cover points (``tb/coverage/test_plan.rst``);
-``make mutants`` runs the 30 drawn faults of ``tests/mutants/mutants.tsv``;
+``make mutants`` runs the faults of ``tests/mutants/mutants.tsv``: the 30
+drawn on ``kudu_llrf``, the 10 drawn on the companion blocks and the reported
+faults, each a fault once found to pass every test;
 ``make pnr`` (release only) takes the block through the OpenROAD flow and
 runs the netlist.
 

@@ -142,7 +142,10 @@ top-level cases `top_closed_loop`, `top_back_to_back`, `top_lengths`,
 and the reset bench `tb/reset/` (`reset_trigger_div128`,
 `reset_trigger_div500`: `trig_i` held high through a reset in every phase;
 `reset_short`: resets shorter than a cycle, at a clock edge and before the
-first edge, from random state, with the top-level properties bound). Every
+first edge, from random state, with the top-level properties bound). The
+top-level runs and the reset bench check every output value that the
+specification fixes in reset (section 3), and the emulator's outputs held
+between updates, zero from a release to the first update. Every
 unit bench of a companion block starts with short resets of four shapes from
 random state. All run with Verilator's assertions on and random initial
 state, on fixed seeds.
