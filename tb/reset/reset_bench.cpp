@@ -443,14 +443,20 @@ class Bench {
                   static_cast<int>(top_->dac_q_o), top_->status_pulse_count_o);
   }
 
+  // The control outputs at their reset values (specification 3 and 8.2: idle, drive zero,
+  // no strobe of the monitor, no AXI request).
+  bool control_at_reset_value() const {
+    return top_->dac_i_o == 0 && top_->dac_q_o == 0 && !top_->busy_o && top_->phase_o == kPhIdle &&
+           !top_->irq_o && !top_->mon_valid_o && !top_->ar_valid_o && !top_->aw_valid_o && !top_->w_valid_o;
+  }
+
   void observe() {
     const int phase = top_->phase_o;
     const bool dac_zero = top_->dac_i_o == 0 && top_->dac_q_o == 0;
     if (!rst_n_) {
       // Every control output is reset asynchronously (specification 8.2: idle, drive zero).
       verdict_.count();
-      if (!dac_zero || top_->busy_o || phase != kPhIdle || top_->irq_o || top_->mon_valid_o ||
-          top_->ar_valid_o || top_->aw_valid_o || top_->w_valid_o) {
+      if (!control_at_reset_value()) {
         verdict_.fail(cycle_, "not idle with drive zero in reset (phase %s, busy %d, dac %d,%d)",
                       phase_name(phase), top_->busy_o, static_cast<int>(top_->dac_i_o),
                       static_cast<int>(top_->dac_q_o));
@@ -468,8 +474,7 @@ class Bench {
       // No clock edge has run since the release, so every output still holds its reset value
       // (specification 3). A reset shorter than a cycle is observed only here.
       verdict_.count();
-      if (!dac_zero || top_->busy_o || phase != kPhIdle || top_->irq_o || top_->mon_valid_o ||
-          top_->ar_valid_o || top_->aw_valid_o || top_->w_valid_o) {
+      if (!control_at_reset_value()) {
         report_once(kAfterRelease, kGroupControl,
                     "not idle with drive zero after the release, before its first clock edge (phase %s, "
                     "busy %d, irq %d, mon_valid %d, ARVALID %d, AWVALID %d, WVALID %d, dac %d,%d)",
@@ -592,11 +597,8 @@ class Bench {
     verdict_.fail(cycle_, "%s", text);
   }
 
-  // A DATA_W-bit port value as a signed number.
-  static int sign_extend(uint32_t value) {
-    const uint32_t mask = (1u << kDataW) - 1u, sign = 1u << (kDataW - 1);
-    return static_cast<int>(((value & mask) ^ sign)) - static_cast<int>(sign);
-  }
+  // A DATA_W-bit port value as a signed number, for the messages.
+  static int sign_extend(uint32_t value) { return static_cast<int>(kudu::sign_extend(value, kDataW)); }
 
   // A reset has begun: the reset values are due until the first clock edge after the release,
   // and the zero windows of the emulator, status_o and the monitor are open again.
