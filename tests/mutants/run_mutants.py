@@ -332,7 +332,7 @@ def main():
     print(f"MEASURED mutants_killed={got['killed']}/{total} equivalent={got['equivalent']} "
           f"waived={got['waived']} survivors={got['survived']}")
     print(f"RESULT {'PASS' if ok else 'FAIL'} mutants: {got['killed']} killed, "
-          f"{got['equivalent']} proved equivalent, {got['waived']} waived (at most 2 per draw, none reported), "
+          f"{got['equivalent']} proved equivalent, {got['waived']} waived (at most 2 per draw, none among the reported faults), "
           f"{got['survived']} unresolved survivors, {errors} errors")
     return 0 if ok else 1
 
