@@ -22,6 +22,7 @@
 #include "axi_mem.h"
 #include "host.h"
 #include "kudu_model.h"
+#include "reset_values.h"
 
 using kudu_tb::AxiEvent;
 using kudu_tb::AxiMasterOut;
@@ -443,24 +444,14 @@ class Bench {
                   static_cast<int>(top_->dac_q_o), top_->status_pulse_count_o);
   }
 
-  // The control outputs at their reset values (specification 3 and 8.2: idle, drive zero,
-  // no strobe of the monitor, no AXI request).
-  bool control_at_reset_value() const {
-    return top_->dac_i_o == 0 && top_->dac_q_o == 0 && !top_->busy_o && top_->phase_o == kPhIdle &&
-           !top_->irq_o && !top_->mon_valid_o && !top_->ar_valid_o && !top_->aw_valid_o && !top_->w_valid_o;
-  }
-
   void observe() {
     const int phase = top_->phase_o;
     const bool dac_zero = top_->dac_i_o == 0 && top_->dac_q_o == 0;
     if (!rst_n_) {
       // Every control output is reset asynchronously (specification 8.2: idle, drive zero).
       verdict_.count();
-      if (!control_at_reset_value()) {
-        verdict_.fail(cycle_, "not idle with drive zero in reset (phase %s, busy %d, dac %d,%d)",
-                      phase_name(phase), top_->busy_o, static_cast<int>(top_->dac_i_o),
-                      static_cast<int>(top_->dac_q_o));
-      }
+      const std::string control = kudu_tb::control_reset_fault(*top_);
+      if (!control.empty()) verdict_.fail(cycle_, "in reset: %s", control.c_str());
       check_reset_values("in reset", kInReset);
       seen_phase_ = phase;
       seen_phase_at_ = cycle_;
@@ -473,24 +464,20 @@ class Bench {
     if (!clocked_since_release_) {
       // No clock edge has run since the release, so every output still holds its reset value
       // (specification 3). A reset shorter than a cycle is observed only here.
-      verdict_.count();
-      if (!control_at_reset_value()) {
-        report_once(kAfterRelease, kGroupControl,
-                    "not idle with drive zero after the release, before its first clock edge (phase %s, "
-                    "busy %d, irq %d, mon_valid %d, ARVALID %d, AWVALID %d, WVALID %d, dac %d,%d)",
-                    phase_name(phase), top_->busy_o, top_->irq_o, top_->mon_valid_o, top_->ar_valid_o,
-                    top_->aw_valid_o, top_->w_valid_o, sign_extend(top_->dac_i_o), sign_extend(top_->dac_q_o));
-      }
-      check_reset_values("after the release, before its first clock edge", kAfterRelease);
+      const char* const when = "after the release, before its first clock edge";
+      check_group(kudu_tb::control_reset_fault(*top_), when, kAfterRelease, kGroupControl);
+      check_reset_values(when, kAfterRelease);
     } else {
       if (no_pulse_sample_since_reset_) {
-        check_emulator_zero("with no pulse sample since the reset", kNoPulse);
+        check_group(kudu_tb::emulator_reset_fault(*top_), "with no pulse sample since the reset", kNoPulse,
+                    kGroupEmulator);
       }
       // Specification 5.4 and 6.9: status_o is zero after reset and the monitor payload changes
       // only with mon_valid_o, so both read zero until a trigger has started a pulse.
       if (no_trigger_since_reset_) {
-        check_status_zero("with no trigger since the reset", kNoPulse);
-        check_monitor_zero("with no trigger since the reset", kNoPulse);
+        check_group(kudu_tb::status_reset_fault(*top_), "with no trigger since the reset", kNoPulse, kGroupStatus);
+        check_group(kudu_tb::monitor_reset_fault(*top_), "with no trigger since the reset", kNoPulse,
+                    kGroupMonitor);
       }
     }
     if (idle_.on) {
@@ -530,56 +517,18 @@ class Bench {
     return rec;
   }
 
-  // Specification 3, "Outputs in reset": the outputs beyond the control check of observe(),
-  // in groups, each group counted once per observed cycle.
+  // Specification 3, "Outputs in reset": the groups beyond the control check of observe().
   void check_reset_values(const char* when, ResetWindow window) {
-    verdict_.count();
-    if (top_->adc_strobe_o || top_->dac_update_o || top_->emu_v_valid_o) {
-      report_once(window, kGroupStrobes, "a strobe high %s (adc_strobe %d, dac_update %d, emu_v_valid %d)",
-                  when, top_->adc_strobe_o, top_->dac_update_o, top_->emu_v_valid_o);
-    }
-    check_emulator_zero(when, window);
-    check_status_zero(when, window);
-    check_monitor_zero(when, window);
+    check_group(kudu_tb::strobe_reset_fault(*top_), when, window, kGroupStrobes);
+    check_group(kudu_tb::emulator_reset_fault(*top_), when, window, kGroupEmulator);
+    check_group(kudu_tb::status_reset_fault(*top_), when, window, kGroupStatus);
+    check_group(kudu_tb::monitor_reset_fault(*top_), when, window, kGroupMonitor);
   }
 
-  void check_emulator_zero(const char* when, ResetWindow window) {
+  // One group's check (tb/top/reset_values.h), counted once per observed cycle.
+  void check_group(const std::string& fault, const char* when, ResetWindow window, OutputGroup group) {
     verdict_.count();
-    if (top_->emu_if_o != 0 || top_->emu_v_i_o != 0 || top_->emu_v_q_o != 0) {
-      report_once(window, kGroupEmulator, "emulator output not zero %s (emu_if %d, emu_v %d,%d)", when,
-                  sign_extend(top_->emu_if_o), sign_extend(top_->emu_v_i_o), sign_extend(top_->emu_v_q_o));
-    }
-  }
-
-  // Every field of status_o, the written and wr_err bits included.
-  void check_status_zero(const char* when, ResetWindow window) {
-    verdict_.count();
-    const kudu_tb::StatusRec rec = read_status_o();
-    if (rec.tag != 0 || rec.pulse_count != 0 || rec.flags != 0 || rec.abort_index != 0 ||
-        top_->status_sat_count_o != 0 || rec.ignored_trigs != 0 || top_->status_emu_sat_count_o != 0 ||
-        top_->status_reserved_o != 0 || top_->status_peak_drive_sq_o != 0 || top_->status_peak_field_sq_o != 0 ||
-        top_->status_written_o || top_->status_wr_err_o) {
-      report_once(window, kGroupStatus,
-                  "status_o not zero %s (tag 0x%08x, pulse_count %u, flags 0x%05x, abort_index %u, "
-                  "sat_count %u, ignored_trigs %u, emu_sat_count %u, reserved 0x%08x, peak_drive_sq %u, "
-                  "peak_field_sq %u, written %d, wr_err %d)",
-                  when, rec.tag, rec.pulse_count, rec.flags, rec.abort_index, top_->status_sat_count_o,
-                  rec.ignored_trigs, top_->status_emu_sat_count_o, top_->status_reserved_o,
-                  top_->status_peak_drive_sq_o, top_->status_peak_field_sq_o, top_->status_written_o,
-                  top_->status_wr_err_o);
-    }
-  }
-
-  void check_monitor_zero(const char* when, ResetWindow window) {
-    verdict_.count();
-    if (top_->mon_u_i_o != 0 || top_->mon_u_q_o != 0 || top_->mon_v_i_o != 0 || top_->mon_v_q_o != 0 ||
-        top_->mon_index_o != 0 || top_->mon_phase_o != 0 || top_->mon_first_o || top_->mon_last_o) {
-      report_once(window, kGroupMonitor,
-                  "monitor payload not zero %s (u %d,%d, v %d,%d, index %u, phase %u, first %d, last %d)", when,
-                  sign_extend(top_->mon_u_i_o), sign_extend(top_->mon_u_q_o), sign_extend(top_->mon_v_i_o),
-                  sign_extend(top_->mon_v_q_o), top_->mon_index_o, top_->mon_phase_o, top_->mon_first_o,
-                  top_->mon_last_o);
-    }
+    if (!fault.empty()) report_once(window, group, "%s: %s", when, fault.c_str());
   }
 
   // A failure of one group in one window is printed and counted once per reset: a held wrong
@@ -596,9 +545,6 @@ class Bench {
     va_end(args);
     verdict_.fail(cycle_, "%s", text);
   }
-
-  // A DATA_W-bit port value as a signed number, for the messages.
-  static int sign_extend(uint32_t value) { return static_cast<int>(kudu::sign_extend(value, kDataW)); }
 
   // A reset has begun: the reset values are due until the first clock edge after the release,
   // and the zero windows of the emulator, status_o and the monitor are open again.

@@ -27,6 +27,7 @@
 #include "axi_mem.h"
 #include "host.h"
 #include "kudu_model.h"
+#include "reset_values.h"
 #include "scoreboard.h"
 
 using kudu::Cplx;
@@ -401,27 +402,6 @@ class Bench {
     status.written = top->status_written_o;
     status.wr_err = top->status_wr_err_o;
     return status;
-  }
-
-  // The fields of a status_o that are not zero, each as " name=value".
-  static std::string nonzero_status_fields(const StatusOut& status) {
-    std::string fields;
-    auto field = [&fields](const char* name, uint64_t value) {
-      if (value != 0) fields += std::string(" ") + name + "=" + std::to_string(value);
-    };
-    field("tag", status.rec.tag);
-    field("pulse_count", status.rec.pulse_count);
-    field("flags", status.rec.flags);
-    field("abort_index", status.rec.abort_index);
-    field("sat_count", status.rec.sat_count);
-    field("ignored_trigs", status.rec.ignored_trigs);
-    field("emu_sat_count", status.rec.emu_sat_count);
-    field("reserved", status.rec.reserved);
-    field("peak_drive_sq", status.rec.peak_drive_sq);
-    field("peak_field_sq", status.rec.peak_field_sq);
-    field("written", status.written);
-    field("wr_err", status.wr_err);
-    return fields;
   }
 
   // ---------------------------------------------------------------------------
@@ -875,29 +855,10 @@ class Bench {
     const bool emu_valid = top->emu_v_valid_o;
     if (!rst_n) {
       // Every output the specification fixes in reset (section 3, "Outputs in reset") is reset
-      // asynchronously. AXI payloads, BREADY and RREADY are free there and go unchecked.
-      if (dac != Cplx{}) sb.error(cycle, "DAC not zero in reset");
-      if (busy) sb.error(cycle, "busy_o high in reset");
-      if (irq) sb.error(cycle, "irq_o high in reset");
-      if (mon_valid) sb.error(cycle, "mon_valid_o high in reset");
-      if (top->ar_valid_o || top->aw_valid_o || top->w_valid_o) {
-        sb.error(cycle, "AXI valid high in reset");
+      // asynchronously.
+      for (const std::string& fault : kudu_tb::reset_value_faults(*top)) {
+        sb.error(cycle, "in reset: " + fault + " (spec 3)");
       }
-      if (strobe) sb.error(cycle, "adc_strobe_o high in reset (spec 3)");
-      if (update) sb.error(cycle, "dac_update_o high in reset (spec 3)");
-      if (emu_valid) sb.error(cycle, "emu_v_valid_o high in reset (spec 3)");
-      if (top->phase_o != flag::kPhIdle) {
-        sb.error(cycle, "phase_o " + std::to_string(top->phase_o) + " in reset, expected idle "
-                        "(spec 3)");
-      }
-      if (emu != EmuOut{}) {
-        sb.error(cycle, "emulator outputs not zero in reset: " + emu.str() + " (spec 3, 6.4)");
-      }
-      const std::string status_fields = nonzero_status_fields(status_now());
-      if (!status_fields.empty()) {
-        sb.error(cycle, "status_o not zero in reset:" + status_fields + " (spec 3, 5.4)");
-      }
-      if (mon != MonObs{}) sb.error(cycle, "monitor outputs not zero in reset (spec 3, 6.9)");
       dac_prev = dac;
       mon_prev_valid = false;
       // After the release the emulator's outputs must still show the reset value, whatever the
