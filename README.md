@@ -98,7 +98,7 @@ Sign-off targets (run by CI except `pnr` and `synth-<top>`):
 | `make formal` | 31 of 31: 27 SymbiYosys proofs (k-induction, PDR) of the control units' key properties, each companion's swap or latch property, and on `kudu_llrf` with the datapath stubbed (`top.sby`): drive only in fill and flattop samples of a loaded, unaborted pulse and zero from the third cycle after a synchronized interlock in any phase; the active set changes only at the load; one completion and one interrupt per accepted trigger; and the 4 witnesses of `top.sby` (a driven sample, an abort, a load, a completion), each counted only when reached, so no top-level proof passes vacuously. Every property is also concurrent SVA run in Verilator (bound into every top-level build), guarded so that none fires after a reset of any width | all proved, all witnesses reached |
 | `make coverage` | 99.9 % of RTL lines (2,603 of 2,605) and 99.7 % of branches (1,107 of 1,110) over every `rtl/*.sv` after the 26 listed exclusions (93.7 %, 2,604 of 2,778, and 95.2 %, 1,121 of 1,177, before them); 79 of 79 test-plan cover points; per top in the target's report | 90 %, 90 %, all |
 | `make mutants` | `kudu_llrf` draw of 30 (M04 redrawn on b6aa28e, its line having gone): 27 killed, 2 proved equivalent with eqy, 1 waived; companion draw of 10 (one control and one datapath fault per block): 8 killed, 2 proved equivalent with eqy; reported faults (faults once found to pass every test, never waived): 1, killed (run on c841e97); none unresolved (`tests/mutants/mutants.tsv`) | at most 2 waived per draw |
-| `make pnr` | the full stock flow on commit 2d290b0, whose kudu_llrf RTL and constraints differ from this commit only inside assertion sections and comments: Yosys read_slang with SYNTHESIS, `proc`, `flatten`, `write_verilog -noattr` give identical netlists from both; then `pnr-check`, `pnr-gl-harness` and `pnr-gl-reset` run from this commit on that layout (`PNR_SKIP_FLOW=1`): every net routed, 0 DRC, 0 global-route overflow, 0 antenna nets; setup slack +187 ps (WC) and +982 ps (BC), hold slack +59 ps (WC) and +25 ps (BC), with -max 400 ps and -min 0 ps (inputs) / −30 ps (outputs) delays on every port, all 208 inputs and 650 outputs with a -min delay in the final constraints; port paths' hold slack +196 / +343 ps (WC, in / out) and +72 / +179 ps (BC); 67,357 cells, 8,949 µm²; its routed netlist passes `top_closed_loop` at gate level in Verilator (`pnr-gl-harness`, 2,874 samples against the model) and, started from X in Icarus, leaves reset with every control output known, the monitor port included (`pnr-gl-reset`) | routed, no DRC, no negative slack at WC and BC |
+| `make pnr` | the full stock flow on commit 2d290b0, whose kudu_llrf RTL and constraints differ from this commit only inside assertion sections and comments: Yosys read_slang with SYNTHESIS, `proc`, `flatten`, `write_verilog -noattr` give identical netlists from both; then `pnr-check`, `pnr-gl-harness` and `pnr-gl-reset` run from commit ada7557 on that layout (`PNR_SKIP_FLOW=1`), before the top harness had its reset-value checks of specification 3, which have not been run on the netlist: every net routed, 0 DRC, 0 global-route overflow, 0 antenna nets; setup slack +187 ps (WC) and +982 ps (BC), hold slack +59 ps (WC) and +25 ps (BC), with -max 400 ps and -min 0 ps (inputs) / −30 ps (outputs) delays on every port, all 208 inputs and 650 outputs with a -min delay in the final constraints; port paths' hold slack +196 / +343 ps (WC, in / out) and +72 / +179 ps (BC); 67,357 cells, 8,949 µm²; its routed netlist passes `top_closed_loop` at gate level in Verilator (`pnr-gl-harness`, 2,874 samples against the model) and, started from X in Icarus, leaves reset with every control output known, the monitor port included (`pnr-gl-reset`) | routed, no DRC, no negative slack at WC and BC |
 
 Figures measured by `make test` (each line of the run's log starting
 `MEASURED`), against the targets of the requirements:
