@@ -42,6 +42,7 @@ void AxiMem::clear_faults() {
   w_stall_from_ = w_stall_to_ = 0;
   aw_stall_from_ = aw_stall_to_ = 0;
   b_stall_from_ = b_stall_to_ = 0;
+  wready_stalls_.clear();
   hold_addrs_.clear();
   hold_returned_ = 0;
   hold_until_ = 0;
@@ -107,7 +108,8 @@ const AxiSlaveOut& AxiMem::drive(uint64_t cycle) {
   const bool aw_stalled = w_stalled || (cycle >= aw_stall_from_ && cycle < aw_stall_to_);
   out_.ar_ready = chance(timing_.ar_ready_prob);
   out_.aw_ready = !aw_stalled && chance(timing_.aw_ready_prob);
-  out_.w_ready = !w_stalled && chance(timing_.w_ready_prob);
+  const bool wready_stalled = in_ranges(wready_stalls_, cycle, cycle + 1);
+  out_.w_ready = !w_stalled && !wready_stalled && chance(timing_.w_ready_prob);
 
   // A beat once shown stays, payload unchanged, until it is taken.
   if (!r_shown_) {
@@ -187,7 +189,8 @@ void AxiMem::match_writes(uint64_t cycle) {
     }
     // A slave answering SLVERR drops the data: the buffer keeps what it had.
     if (!burst.error) poke(addr, beat.data);
-    events_.push_back({AxiEvent::WBeat, beat.cycle, addr, burst.len, 0, beat.last, beat.data});
+    events_.push_back(
+        {AxiEvent::WBeat, beat.cycle, addr, burst.len, 0, beat.last, beat.data, beat.shown});
     ++burst.beats;
     if (burst.beats == burst.len + 1) {
       const uint32_t resp = burst.error ? kRespSlvErr : kRespOkay;
@@ -288,9 +291,12 @@ void AxiMem::observe(uint64_t cycle, const AxiMasterOut& master, bool in_reset) 
     if (writes_outstanding_ > max_wr_out_) max_wr_out_ = writes_outstanding_;
     if (writes_outstanding_ > kMaxOutstanding) fail(cycle, "more than 4 write bursts outstanding");
   }
+  // A beat is new on the bus when WVALID rises or follows a handshake.
+  const bool w_new = master.w_valid && !(prev_valid_ && prev_.w_valid && !prev_w_hs_);
+  if (w_new) w_shown_ = cycle;
   if (w_hs) {
     if (master.w_strb != 0xff) fail(cycle, "write strobes not all set");
-    w_pending_.push_back({master.w_data, master.w_last, cycle});
+    w_pending_.push_back({master.w_data, master.w_last, cycle, w_shown_});
     // W ahead of its AW is legal AXI; it is matched when the AW arrives.
     if (w_pending_.size() > 64) fail(cycle, "W beats far ahead of any AW");
   }

@@ -64,7 +64,8 @@ struct AxiEvent {
   uint32_t len;    // AxLEN of the burst
   uint32_t resp;   // R and B
   bool last;
-  uint64_t data = 0;  // R and W beats: the word on the bus
+  uint64_t data = 0;   // R and W beats: the word on the bus
+  uint64_t shown = 0;  // W beats: the first cycle WVALID showed this beat
 };
 
 class AxiMem {
@@ -100,6 +101,10 @@ class AxiMem {
   void stall_aw(uint64_t from, uint64_t cycles) {
     aw_stall_from_ = from;
     aw_stall_to_ = from + cycles;
+  }
+  // WREADY alone low in [from, from + cycles), one window of several; AW is ready as usual.
+  void stall_wready(uint64_t from, uint64_t cycles) {
+    wready_stalls_.push_back({from, from + cycles});
   }
   // No B response is shown in [from, from + cycles); AW and W still flow.
   void stall_b(uint64_t from, uint64_t cycles) { b_stall_from_ = from; b_stall_to_ = from + cycles; }
@@ -157,6 +162,7 @@ class AxiMem {
     uint64_t data;
     bool last;
     uint64_t cycle;  // of its handshake
+    uint64_t shown;  // first cycle on the bus
   };
 
   void fail(uint64_t cycle, const std::string& what);
@@ -181,6 +187,7 @@ class AxiMem {
   uint64_t r_stall_from_ = 0, r_stall_to_ = 0, w_stall_from_ = 0, w_stall_to_ = 0;
   uint64_t aw_stall_from_ = 0, aw_stall_to_ = 0;
   uint64_t b_stall_from_ = 0, b_stall_to_ = 0;
+  std::vector<Range> wready_stalls_;
   std::set<uint64_t> hold_addrs_;
   size_t hold_returned_ = 0;
   uint64_t hold_until_ = 0;
@@ -197,6 +204,7 @@ class AxiMem {
   AxiMasterOut prev_;
   bool prev_valid_ = false;
   bool prev_aw_hs_ = false, prev_w_hs_ = false, prev_ar_hs_ = false;
+  uint64_t w_shown_ = 0;  // first cycle the W beat now on the bus was shown
 
   std::vector<AxiEvent> events_;
   std::vector<std::string> violations_;

@@ -58,6 +58,7 @@ constexpr int kIrqAfterStatusLimit = 8;      // status B response to irq_o
 constexpr int kCyclesPerUs = 500;            // 500 MHz clock
 constexpr int kSeenToZero = 3;               // abort seen in c: DAC zero at c + 3 (8.1)
 constexpr int kMaxAdcDelay = 14;
+constexpr uint64_t kForever = ~uint64_t{0};  // an interlock level with no release yet
 constexpr double kTwoPi = 6.283185307179586;
 constexpr double kSampleT = 1e-6;            // case files give frequencies at T = 1 us
 
@@ -380,6 +381,19 @@ class Bench {
     }
   }
 
+  // The next cycle to simulate is `lead` cycles before the middle of a sample period, so that
+  // goto_mid() then reaches that middle (lead below half a period).
+  void run_to_before_mid(uint64_t lead) {
+    run_until(
+        [&] {
+          if (!seen_strobe) return false;
+          uint64_t mid = last_strobe + div / 2;
+          while (mid < cycle + lead) mid += div;
+          return cycle + lead == mid;
+        },
+        3ull * div, "before mid-sample");
+  }
+
   // The next cycle to simulate is the middle of a sample period.
   void goto_mid() {
     run_until([&] { return seen_strobe && cycle == last_strobe + div / 2; }, 3ull * div,
@@ -443,7 +457,8 @@ class Bench {
     pulse.ar_before = mem.ar_total();
     pulse.desc_reads_before = mem.read_bursts_at(cfg.desc_addr);
     // Spec 8.1: an address not 128-byte aligned (or beyond AXI_AW, here 32 bits) skips the pulse.
-    predictor.begin(&pulse, cfg.desc_addr % 128 != 0);
+    predictor.begin(&pulse, cfg.desc_addr % 128 != 0,
+                    interlock ? interlock_rise : kudu_tb::Predictor::kNoInterlock);
     trig = true;
     trig_off_at = cycle + kTrigHighCycles;
     running = &pulse;
@@ -605,9 +620,9 @@ class Bench {
   bool irq_ack = false;
   uint64_t interlock_from = 0, interlock_to = 0;
   bool interlock = false;
+  uint64_t interlock_rise = 0;    // first high cycle of the present interlock_i level
   int interlock_seen_phase = -1;  // phase_o when the sequencer sees the last interlock edge
   Cplx interlock_seen_dac;        // and the DAC pins then
-  int64_t status_b_to_done = -1;  // status write's B handshake to the done cycle, as last seen
 
   // The converters: sample n's value is on adc_data_i only in the capture cycle, strobe +
   // adc_delay, and the ext pins carry sample n's value only in its dac_update_o cycle.
@@ -726,9 +741,11 @@ class Bench {
     if (irq_ack) ack_pending = false;
     const bool interlock_now = cycle >= interlock_from && cycle < interlock_to;
     if (interlock_now && !interlock) {
+      interlock_rise = cycle;
       predictor.on_interlock(cycle);
       zero_watch.on_interlock(cycle);
     }
+    if (!interlock_now && interlock) predictor.on_interlock_fall(cycle);
     interlock = interlock_now;
     // adc_strobe_o comes from a flop: its value for this cycle is out after the last edge.
     if (rst_n && cycle > 0 && top->adc_strobe_o) on_tick_start();
@@ -880,8 +897,12 @@ class Bench {
       interlock_seen_phase = top->phase_o;
       interlock_seen_dac = dac;
     }
-    if (running != nullptr && running->status_b_seen && top->phase_o == flag::kPhDone) {
-      status_b_to_done = static_cast<int64_t>(cycle - running->status_b_cycle);
+    // The status and done cycles, for the sequencer timing of 8.1.
+    if (running != nullptr && top->phase_o == flag::kPhStatus && running->status_cycle == 0) {
+      running->status_cycle = cycle;
+    }
+    if (running != nullptr && top->phase_o == flag::kPhDone && running->done_cycle == 0) {
+      running->done_cycle = cycle;
     }
     const std::string forced = zero_watch.check(cycle, dac);
     if (!forced.empty()) sb.error(cycle, forced, running);
@@ -1006,12 +1027,41 @@ class Bench {
     }
   }
 
+  // Sequencer timing (8.1): status is left in cycle h + 3, h the status write's B handshake,
+  // or in the cycle after it began when no write was made; done lasts one cycle.
+  void check_done_cycle(Pulse& pulse) {
+    if (pulse.done_cycle == 0 || pulse.status_cycle == 0 || pulse.done_cycle < pulse.status_cycle) {
+      sb.error(cycle, "phase_o did not pass through status into done (spec 8.1)", &pulse);
+      return;
+    }
+    if (pulse.status_b_seen) {
+      const uint64_t want = pulse.status_b_cycle + kudu_tb::kStatusBToDone;
+      if (pulse.done_cycle != want) {
+        sb.error(cycle, "done at cycle " + std::to_string(pulse.done_cycle) +
+                            ", expected the status write's B handshake (cycle " +
+                            std::to_string(pulse.status_b_cycle) + ") + 3 = " +
+                            std::to_string(want) + " (spec 8.1)", &pulse);
+      }
+    } else if (pulse.done_cycle != pulse.status_cycle + 1) {
+      sb.error(cycle, "status from cycle " + std::to_string(pulse.status_cycle) + " to done at " +
+                          std::to_string(pulse.done_cycle) +
+                          " with no status write: expected done in the next cycle (spec 8.1)",
+               &pulse);
+    }
+    if (cycle != pulse.done_cycle + 1) {
+      sb.error(cycle, "busy_o fell " + std::to_string(cycle - pulse.done_cycle) +
+                          " cycles after done, expected idle in the next cycle (spec 8.1)",
+               &pulse);
+    }
+  }
+
   void end_pulse(Pulse& pulse) {
     const StatusOut status = status_now();
     pulse.pred = predictor.finish();
     predictor.cancel();
     running = nullptr;
     last_ended = &pulse;
+    check_done_cycle(pulse);
     check_drive_zero(pulse);
     sb.on_pulse_end(pulse, cycle, status, mem.ar_total(), mem.read_bursts_at(pulse.desc_addr));
   }
@@ -1279,6 +1329,10 @@ class CaseRunner {
     expect.sat = static_cast<int>(args.integer("expect_sat", -1));
     expect.emu_state_sat = static_cast<int>(args.integer("expect_emu_state_sat", -1));
     expect.emu_out_sat = static_cast<int>(args.integer("expect_emu_out_sat", -1));
+    if (args.has("expect_cap_slack")) {
+      expect.check_cap_slack = true;
+      expect.cap_slack = args.integer("expect_cap_slack", 0);
+    }
     return expect;
   }
 
@@ -1357,6 +1411,9 @@ class CaseRunner {
       bench.mem.timing().b_latency_min = std::stoi(range.first);
       bench.mem.timing().b_latency_max = std::stoi(range.second);
     }
+    // AWREADY and WREADY probability per cycle; 1 makes the write channels' timing exact.
+    bench.mem.timing().aw_ready_prob = args.real("aw_ready", bench.mem.timing().aw_ready_prob);
+    bench.mem.timing().w_ready_prob = args.real("w_ready", bench.mem.timing().w_ready_prob);
     auto table_addr = [&](const std::string& stream, uint64_t word) {
       if (stream == "sp") return desc.sp_base + 8 * word;
       if (stream == "gain") return desc.gain_base + 8 * word;
@@ -1393,12 +1450,36 @@ class CaseRunner {
     const std::string stall_w = args.str("stall_w", "");
     const std::string stall_b = args.str("stall_b", "");
     const std::string stall_aw = args.str("stall_aw", "");
+    const std::vector<std::string> stall_wready = args.list("stall_wready");
     const std::string hold_entry = args.str("hold_entry", "");
     const std::string interlock = args.str("interlock", "");
     const std::vector<std::string> ignore_trigs = args.list("ignore_trig");
     const std::string reset = args.str("reset", "");
 
     bench.prepare(buffers);
+    // interlock=<from>:<length>: from "t-<n>" the level rises n cycles before the trigger and is
+    // held across it; a length "end+<d>" releases it d after the pulse ended, between pulses.
+    std::pair<std::string, std::string> interlock_spec;
+    bool interlock_before_trigger = false, interlock_until_end = false;
+    uint64_t interlock_after_end = 0;
+    if (!interlock.empty()) {
+      interlock_spec = split_colon(interlock, args.where());
+      interlock_before_trigger = interlock_spec.first.rfind("t-", 0) == 0;
+      interlock_until_end = interlock_spec.second.rfind("end+", 0) == 0;
+      if (interlock_until_end) {
+        interlock_after_end =
+            parse_duration(interlock_spec.second.substr(4), bench.div, args.where());
+      }
+    }
+    if (interlock_before_trigger) {
+      const uint64_t lead = parse_duration(interlock_spec.first.substr(2), bench.div, args.where());
+      if (lead == 0 || lead >= static_cast<uint64_t>(bench.div / 2)) {
+        throw CaseFailed(args.where() + ": interlock=t-<n> needs 0 < n < SAMPLE_DIV / 2");
+      }
+      bench.run_to_before_mid(lead);
+      bench.interlock_from = bench.cycle;
+      bench.interlock_to = kForever;
+    }
     Pulse& pulse = bench.trigger(expect, name);
 
     // Timed actions, from the trigger and the first tick of this pulse.
@@ -1414,6 +1495,12 @@ class CaseRunner {
         if (stall.first == 'w') bench.mem.stall_w(from, length);
         if (stall.first == 'b') bench.mem.stall_b(from, length);
       }
+    }
+    for (const std::string& window : stall_wready) {
+      // WREADY alone held: AW is accepted, W beats wait in the master's W stage.
+      const auto spec = split_colon(window, args.where());
+      bench.mem.stall_wready(parse_when(spec.first, pulse, bench.div, args.where()),
+                             parse_duration(spec.second, bench.div, args.where()));
     }
     if (!stall_aw.empty()) {
       // AWREADY alone held: W is ready, but no W beat goes out before its AW (9).
@@ -1434,10 +1521,16 @@ class CaseRunner {
       bench.mem.hold_last_of(addrs, until);
     }
     if (!interlock.empty()) {
-      const auto spec = split_colon(interlock, args.where());
-      bench.interlock_from = parse_when(spec.first, pulse, bench.div, args.where());
+      if (!interlock_before_trigger) {
+        bench.interlock_from = parse_when(interlock_spec.first, pulse, bench.div, args.where());
+      }
       bench.interlock_to =
-          bench.interlock_from + parse_duration(spec.second, bench.div, args.where());
+          interlock_until_end
+              ? kForever
+              : bench.interlock_from + parse_duration(interlock_spec.second, bench.div, args.where());
+      if (interlock_before_trigger && bench.interlock_to <= pulse.trig_cycle) {
+        throw CaseFailed(args.where() + ": an interlock from t-<n> must last past the trigger");
+      }
     }
     // A trigger the pulse must ignore; the predictor counts it by the phase its edge meets.
     auto raise_ignored = [&bench, &pulse]() {
@@ -1512,16 +1605,11 @@ class CaseRunner {
         if (late.fired) continue;
         uint64_t at = 0;
         if (late.done_cycle) {
-          // Done is one cycle, after the status write's response: the edge is timed from that
-          // B handshake by the B-to-done latency an earlier pulse showed.
-          if (!pulse.status_b_seen) continue;
-          if (bench.status_b_to_done < sync + 1) {
-            late.fired = true;
-            bench.sb.case_error(bench.cycle, "ignore_trig=done needs an earlier pulse with a status "
-                                "write whose done came at least 3 cycles after its B", &pulse);
-            continue;
-          }
-          at = pulse.status_b_cycle + static_cast<uint64_t>(bench.status_b_to_done - sync);
+          // Done is one cycle, h + 3 after the status write's B handshake h (8.1): the edge is
+          // placed there from the predictor's expected done cycle.
+          uint64_t done_cycle = 0;
+          if (!bench.predictor.expected_done(&done_cycle)) continue;
+          at = done_cycle - static_cast<uint64_t>(sync);
         } else {
           if (status_entered == 0) continue;
           at = status_entered + late.after;
@@ -1571,7 +1659,19 @@ class CaseRunner {
     } else if (!reset.empty()) {
       bench.sb.case_error(bench.cycle, "the reset point was not reached", &pulse);
     }
+    if (interlock_until_end && !reset_done) {
+      // Released a while after the pulse ended, between pulses.
+      bench.interlock_to = pulse.end_cycle + interlock_after_end;
+      if (bench.interlock_to <= bench.cycle) {
+        bench.sb.case_error(bench.cycle, "interlock=...:end+<d>: the release is already past",
+                            &pulse);
+      }
+    }
     bench.settle();
+    if (!interlock.empty() && bench.interlock_to != kForever && bench.interlock_to + 3 > bench.cycle) {
+      // A level that outlasts the pulse: its release is seen before the next command.
+      bench.run(bench.interlock_to + 3 - bench.cycle);
+    }
     if (!interlock.empty()) {
       if (bench.cycle <= bench.interlock_from + 2) {
         bench.sb.case_error(bench.cycle, "the interlock time was not reached", &pulse);
@@ -1603,6 +1703,11 @@ class CaseRunner {
                   name.c_str(),
                   std::abs(std::complex<double>(v_end.re, v_end.im)) / double(kFullScale),
                   args.real("field", 0.5));
+    }
+    if (expect.check_cap_slack) {
+      std::printf("INFO pulse %d (%s): least capture slack %lld cycles (the free that made room "
+                  "for a push to that push; negative: after the push that overflowed)\n",
+                  pulse.id, name.c_str(), static_cast<long long>(pulse.pred.cap_slack));
     }
     if (expect.sat > 0) {
       std::printf("MEASURED sat_count %s %u of %u drive samples, %d at full scale\n", name.c_str(),

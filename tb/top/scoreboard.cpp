@@ -111,7 +111,7 @@ bool parse_flag_names(const std::string& text, uint32_t* flags) {
 Predictor::Predictor(int sample_div, int max_samples, int data_w)
     : div_(sample_div), max_samples_(max_samples), data_w_(data_w) {}
 
-void Predictor::begin(Pulse* pulse, bool addr_err) {
+void Predictor::begin(Pulse* pulse, bool addr_err, uint64_t interlock_since) {
   pulse_ = pulse;
   addr_err_ = addr_err;
   delay_ = static_cast<int>(std::min<uint32_t>(pulse->cfg_adc_delay, 14));
@@ -121,11 +121,12 @@ void Predictor::begin(Pulse* pulse, bool addr_err) {
   for (auto& stream : land_) stream.clear();
   rd_err_ = wr_err_ = false;
   rd_err_cycle_ = wr_err_cycle_ = 0;
-  frees_.clear();
-  interlock_ = false;
-  interlock_cycle_ = 0;
+  w_beats_.clear();
+  interlock_runs_.clear();
+  if (interlock_since != kNoInterlock) interlock_runs_.push_back({interlock_since, kNoInterlock});
   status_b_ = false;
   status_resp_ = 0;
+  status_b_cycle_ = 0;
   unexpected_reads_ = 0;
   load_decided_ = false;
   loads_ = false;
@@ -202,11 +203,13 @@ void Predictor::on_event(const AxiEvent& event) {
       break;
     }
     case AxiEvent::WBeat: {
-      if (!have_desc_ || !event.last) break;
-      const uint64_t v_lo = desc_.vcap_base, v_hi = v_lo + 8ull * desc_.n_all();
-      if (event.addr >= v_lo && event.addr < v_hi) {
-        frees_.push_back({event.cycle, static_cast<int>(event.len) + 1});
-      }
+      WriteBeat beat;
+      beat.shown = event.shown;
+      beat.hs = event.cycle;
+      beat.addr = event.addr;
+      beat.len = event.len;
+      beat.last = event.last;
+      w_beats_.push_back(beat);
       break;
     }
     case AxiEvent::BResp: {
@@ -214,6 +217,7 @@ void Predictor::on_event(const AxiEvent& event) {
       if (event.addr == desc_.status_base) {
         status_b_ = true;
         status_resp_ = event.resp;
+        status_b_cycle_ = event.cycle;
         break;
       }
       const uint64_t words = desc_.n_all();
@@ -232,9 +236,89 @@ void Predictor::on_event(const AxiEvent& event) {
 }
 
 void Predictor::on_interlock(uint64_t cycle) {
-  if (pulse_ == nullptr || interlock_) return;
-  interlock_ = true;
-  interlock_cycle_ = cycle;
+  if (pulse_ == nullptr) return;
+  interlock_runs_.push_back({cycle, kNoInterlock});
+}
+
+void Predictor::on_interlock_fall(uint64_t cycle) {
+  if (pulse_ == nullptr || interlock_runs_.empty()) return;
+  if (interlock_runs_.back().second == kNoInterlock) interlock_runs_.back().second = cycle;
+}
+
+bool Predictor::expected_done(uint64_t* cycle) const {
+  if (pulse_ == nullptr || !status_b_) return false;
+  *cycle = status_b_cycle_ + kStatusBToDone;
+  return true;
+}
+
+uint64_t Predictor::interlock_seen(uint64_t* first_high) const {
+  // interlock_i is a level (specification 3): the sequencer sees it through the two-flop
+  // synchronizer, from p + 2 to q + 1 for a pin high from cycle p to q - 1 (8.1), and it
+  // aborts a pulse in fetch ... decay. Fetch begins the cycle after the trigger's edge is seen,
+  // so a level still high then aborts the pulse at once, however long before it rose.
+  const uint64_t fetch_first =
+      static_cast<uint64_t>(kudu::trigger_seen_cycle(static_cast<int64_t>(pulse_->trig_cycle))) + 1;
+  uint64_t best = kNever;
+  for (const auto& run : interlock_runs_) {
+    const uint64_t rise_seen = static_cast<uint64_t>(
+        kudu::abort_seen_cycle(kudu::AbortCause::Interlock, static_cast<int64_t>(run.first)));
+    const uint64_t seen = std::max(rise_seen, fetch_first);
+    if (run.second != kNoInterlock) {
+      const uint64_t fall_seen = static_cast<uint64_t>(
+          kudu::abort_seen_cycle(kudu::AbortCause::Interlock, static_cast<int64_t>(run.second)));
+      if (seen >= fall_seen) continue;  // low again before the fetch
+    }
+    if (seen < best) {
+      best = seen;
+      *first_high = run.first;
+    }
+  }
+  return best;
+}
+
+std::vector<Predictor::Free> Predictor::capture_frees(const kudu::Descriptor& desc,
+                                                      std::vector<std::string>* errors) const {
+  // The capture FIFO frees a v burst's entries when the AXI master takes the burst's last W
+  // beat from the capture writer into its two-entry W stage, up to two beats before that beat's
+  // handshake on the bus (specification 9). From the W channel alone, the take t_j of beat j
+  // (in stream order, with a_j its first cycle on the bus and h_j its handshake) is bounded:
+  // - it precedes the beat on the bus: t_j <= a_j - 1;
+  // - the stage holds two beats, so beat j - 2 has left: t_j >= h_(j-2) + 1;
+  // - the stage passes a beat to the bus register as soon as that is free, so a beat shown
+  //   after a bus cycle with no beat waiting (a_j >= h_(j-1) + 2, or the first beat of the
+  //   pulse) was taken in the cycle before it showed: t_j = a_j - 1;
+  // - within a burst the writer's beats follow without gaps in data availability (9): each is
+  //   taken as soon as the stage has room, t_j = max(t_(j-1) + 1, h_(j-2) + 1).
+  // Where the bus leaves the take open the free is an interval [lo, hi].
+  std::vector<Free> frees;
+  const uint64_t v_lo = desc.vcap_base, v_hi = v_lo + 8ull * desc.n_all();
+  uint64_t lo_prev = 0, hi_prev = 0;
+  for (size_t index = 0; index < w_beats_.size(); ++index) {
+    const WriteBeat& beat = w_beats_[index];
+    const bool have_prev = index >= 1;
+    const bool have_prev2 = index >= 2;
+    const uint64_t room = have_prev2 ? w_beats_[index - 2].hs + 1 : 0;
+    uint64_t lo = 0, hi = beat.shown >= 1 ? beat.shown - 1 : 0;
+    if (!have_prev || beat.shown >= w_beats_[index - 1].hs + 2) {
+      lo = hi;
+    } else {
+      lo = std::max(room, lo_prev + 1);
+      const bool same_burst = !w_beats_[index - 1].last;
+      if (same_burst) hi = std::min(hi, std::max(hi_prev + 1, room));
+    }
+    if (lo > hi && errors != nullptr) {
+      errors->push_back("W beat at " + hex(beat.addr) + " shown at cycle " +
+                        std::to_string(beat.shown) + " before a two-entry W stage could take it " +
+                        "(after cycle " + std::to_string(lo) + ", spec 9)");
+      lo = hi;
+    }
+    if (beat.last && beat.addr >= v_lo && beat.addr < v_hi) {
+      frees.push_back({lo, hi, static_cast<int>(beat.len) + 1});
+    }
+    lo_prev = lo;
+    hi_prev = hi;
+  }
+  return frees;
 }
 
 void Predictor::on_trigger_pin(uint64_t cycle) {
@@ -308,10 +392,8 @@ void Predictor::evaluate(Prediction& pred, bool up_to_load) const {
   }
   const uint64_t first_tick = pulse_->first_tick_cycle;
   const uint64_t pre_tick = first_tick - 1;
-  const uint64_t interlock_seen =
-      interlock_ ? static_cast<uint64_t>(kudu::abort_seen_cycle(
-                       kudu::AbortCause::Interlock, static_cast<int64_t>(interlock_cycle_)))
-                 : kNever;
+  uint64_t interlock_first_high = 0;
+  const uint64_t interlock_seen = this->interlock_seen(&interlock_first_high);
 
   // The fetch: up to four reads; an abort seen while a read is in flight lets it finish and
   // the fetch then ends with an empty result (8.1).
@@ -356,7 +438,7 @@ void Predictor::evaluate(Prediction& pred, bool up_to_load) const {
     if (interlock_seen < pre_tick) {
       pred.cause = "interlock";
       pred.flags = kFlagAborted | kFlagInterlock;
-      pred.event_cycle = interlock_cycle_;
+      pred.event_cycle = interlock_first_high;
       pred.seen_cycle = interlock_seen;
     } else {
       if (interlock_seen == pre_tick) undecided(pred, "interlock seen at the pre-tick");
@@ -409,7 +491,7 @@ void Predictor::evaluate(Prediction& pred, bool up_to_load) const {
     if (interlock_seen == early) {
       pred.flags |= kFlagAborted | kFlagInterlock;
       pred.cause = "interlock";
-      pred.event_cycle = interlock_cycle_;
+      pred.event_cycle = interlock_first_high;
     }
     if (rd_err_seen == early) {
       pred.flags |= kFlagAborted | kFlagRdErr;
@@ -465,7 +547,7 @@ void Predictor::evaluate(Prediction& pred, bool up_to_load) const {
     if (interlock_seen == best) {
       best_flags |= kFlagInterlock;
       best_cause = "interlock";
-      best_event = interlock_cycle_;
+      best_event = interlock_first_high;
     }
     if (rd_err_seen == best) {
       best_flags |= kFlagRdErr;
@@ -483,8 +565,9 @@ void Predictor::evaluate(Prediction& pred, bool up_to_load) const {
   uint64_t overflow_push = 0;
   // Sample by sample: the underrun at the tick, then the overflow one cycle after the push.
   int pushes = 0;
-  size_t free_index = 0;
-  int freed_strict = 0;
+  const std::vector<Free> frees = capture_frees(pred.desc, &pred.block_errors);
+  size_t sure_index = 0, loose_index = 0;
+  int freed_sure = 0, freed_loose = 0;
   size_t slack_index = 0;
   int slack_freed = 0;
   for (uint32_t index = 0; index < n_all; ++index) {
@@ -511,16 +594,34 @@ void Predictor::evaluate(Prediction& pred, bool up_to_load) const {
     }
     if (pred.desc.cap_en) {
       const uint64_t push = tick_cycle + latency;
-      while (free_index < frees_.size() && frees_[free_index].first < push) {
-        freed_strict += frees_[free_index].second;
-        ++free_index;
+      // An entry is held from its push until the master takes its v burst's last W beat (9):
+      // in the take's own cycle it is still held, so only a take before the push makes room.
+      // Freed for certain (the latest take is before the push) and possibly (the earliest is).
+      while (sure_index < frees.size() && frees[sure_index].hi < push) {
+        freed_sure += frees[sure_index].entries;
+        ++sure_index;
       }
-      int freed_loose = freed_strict;
-      for (size_t later = free_index; later < frees_.size() && frees_[later].first == push; ++later) {
-        freed_loose += frees_[later].second;
+      while (loose_index < frees.size() && frees[loose_index].lo < push) {
+        freed_loose += frees[loose_index].entries;
+        ++loose_index;
       }
-      const int occupancy_strict = pushes - freed_strict;
+      const int occupancy_strict = pushes - freed_sure;
       const int occupancy_loose = pushes - freed_loose;
+      // Capture slack: how long before this push the free that made room for it came (negative:
+      // after it). A write stall that delays that free by as many cycles overflows here.
+      const int needed = pushes - (kCapDepth - 1);
+      if (needed > 0) {
+        while (slack_index < frees.size() && slack_freed < needed) {
+          slack_freed += frees[slack_index].entries;
+          ++slack_index;
+        }
+        if (slack_freed >= needed) {
+          const int64_t slack =
+              static_cast<int64_t>(push) - static_cast<int64_t>(frees[slack_index - 1].hi);
+          if (!pred.cap_slack_known || slack < pred.cap_slack) pred.cap_slack = slack;
+          pred.cap_slack_known = true;
+        }
+      }
       const uint64_t seen = static_cast<uint64_t>(
           kudu::abort_seen_cycle(kudu::AbortCause::CapOverflow, static_cast<int64_t>(push)));
       if (occupancy_strict >= kCapDepth && occupancy_loose >= kCapDepth) {
@@ -535,20 +636,11 @@ void Predictor::evaluate(Prediction& pred, bool up_to_load) const {
         break;
       }
       if (occupancy_strict >= kCapDepth) {
-        undecided(pred, "a v burst's last W beat in the cycle of a push into a full capture FIFO");
-      }
-      // Capture slack: how long before this push the free that made room for it came. A write
-      // stall that delays that free by as many cycles overflows here.
-      const int needed = pushes - (kCapDepth - 1);
-      if (needed > 0) {
-        while (slack_index < frees_.size() && slack_freed < needed) {
-          slack_freed += frees_[slack_index].second;
-          ++slack_index;
-        }
-        if (slack_freed >= needed && frees_[slack_index - 1].first < push) {
-          const int64_t slack = static_cast<int64_t>(push - frees_[slack_index - 1].first);
-          if (pred.cap_slack < 0 || slack < pred.cap_slack) pred.cap_slack = slack;
-        }
+        const Free& open = frees[sure_index];
+        undecided(pred, "the master's take of a v burst's last W beat, between cycles " +
+                            std::to_string(open.lo) + " and " + std::to_string(open.hi) +
+                            " by the W channel, decides whether the push at cycle " +
+                            std::to_string(push) + " finds the capture FIFO full (spec 9)");
       }
       ++pushes;
     }
@@ -775,6 +867,13 @@ void Scoreboard::check_status(Pulse& pulse, uint64_t ar_total, uint64_t desc_rea
   if (pulse.expect.abort_index >= 0 && pred.abort_index != pulse.expect.abort_index) {
     case_error(cycle, "predicted abort_index " + std::to_string(pred.abort_index) +
                           ", the case wants " + std::to_string(pulse.expect.abort_index), &pulse);
+  }
+  if (pulse.expect.check_cap_slack &&
+      (!pred.cap_slack_known || pred.cap_slack != pulse.expect.cap_slack)) {
+    case_error(cycle, "predicted least capture slack " +
+                          (pred.cap_slack_known ? std::to_string(pred.cap_slack) : "none") +
+                          " cycles, the case wants " + std::to_string(pulse.expect.cap_slack),
+               &pulse);
   }
   const bool want_written = pred.record && pred.status_b && pred.status_resp == AxiMem::kRespOkay;
   const bool want_wr_err = pred.record && pred.status_b && pred.status_resp != AxiMem::kRespOkay;

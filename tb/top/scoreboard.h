@@ -65,6 +65,8 @@ struct PulseExpect {
   std::vector<std::pair<uint64_t, uint64_t>> write_error_ranges;  // capture holes allowed there
   int sat = -1;                               // 1: drive saturation wanted, 0: none
   int emu_state_sat = -1, emu_out_sat = -1;   // 1: wanted, 0: must not happen
+  bool check_cap_slack = false;               // the least capture slack must be cap_slack
+  int64_t cap_slack = 0;
 };
 
 // The block's course for one pulse as the specification gives it from the bus events and the
@@ -95,7 +97,10 @@ struct Prediction {
   // count in the record; status and done reach status_o only, after the record is frozen.
   int ignored_record = 0;
   int ignored_frozen = 0;
-  int64_t cap_slack = -1;      // least cycles between the free that made room for a push and it
+  // Least cycles from the free that made room for a push to that push, over the pushes that
+  // needed one; negative when that free came after the push that overflowed.
+  bool cap_slack_known = false;
+  int64_t cap_slack = -1;
   std::vector<std::string> block_errors;  // the bus shows the block breaking a rule
 };
 
@@ -163,6 +168,8 @@ struct Pulse {
   bool irq_checked_done = false;
   uint64_t status_b_cycle = 0;    // B response of the status write
   bool status_b_seen = false;
+  uint64_t status_cycle = 0;      // first cycle phase_o showed status
+  uint64_t done_cycle = 0;        // and done
   std::vector<std::pair<uint64_t, kudu::Cplx>> dac_trace;  // DAC pin changes from the trigger
 
   bool marker_passed = false;     // the model reached the trigger's tick
@@ -177,20 +184,31 @@ struct Pulse {
   bool case_error = false;        // the case does not do what it says
 };
 
+// Status write's B handshake h to the done cycle: status is left in cycle h + 3 (8.1).
+constexpr uint64_t kStatusBToDone = 3;
+
 // Follows one pulse from its trigger to its end: the descriptor reads, the table beats, the
-// capture FIFO occupancy (pushes at each capture sample's DAC update, frees at each v burst's
-// last W handshake), the bus errors and the interlock edge, and turns them into the
-// specification's outcome (8.1, 8.2, 9).
+// capture FIFO occupancy (pushes at each capture sample's DAC update, frees when the AXI
+// master takes each v burst's last W beat, placed from the W channel's handshakes), the bus
+// errors and the interlock level, and turns them into the specification's outcome (8.1, 8.2, 9).
 class Predictor {
  public:
+  static constexpr uint64_t kNoInterlock = ~uint64_t{0};
+
   Predictor(int sample_div, int max_samples, int data_w);
 
-  void begin(Pulse* pulse, bool addr_err);
+  // interlock_since: the first cycle of the interlock_i level that is high at the trigger,
+  // kNoInterlock when it is low.
+  void begin(Pulse* pulse, bool addr_err, uint64_t interlock_since = kNoInterlock);
   bool active() const { return pulse_ != nullptr; }
   Pulse* pulse() const { return pulse_; }
   void cancel() { pulse_ = nullptr; }
   void on_event(const AxiEvent& event);
-  void on_interlock(uint64_t cycle);  // the first cycle interlock_i is high at an edge
+  void on_interlock(uint64_t cycle);       // the first cycle interlock_i is high at an edge
+  void on_interlock_fall(uint64_t cycle);  // the first cycle it is low again
+  // The done cycle the specification fixes once the status write is answered (8.1); false
+  // before that B.
+  bool expected_done(uint64_t* cycle) const;
   // The first cycle trig_i is high at an edge, for a trigger the pulse must ignore.
   void on_trigger_pin(uint64_t cycle);
   // phase_o in this cycle: which phase an ignored trigger's edge falls in.
@@ -210,6 +228,23 @@ class Predictor {
     bool err = false;
     uint64_t last_cycle = 0;
   };
+  // One W beat of the pulse on the bus, in stream order.
+  struct WriteBeat {
+    uint64_t shown = 0;  // first cycle on the bus
+    uint64_t hs = 0;     // handshake
+    uint64_t addr = 0;
+    uint32_t len = 0;
+    bool last = false;
+  };
+  // A v burst's entries freed when the master takes its last beat, in [lo, hi].
+  struct Free {
+    uint64_t lo = 0, hi = 0;
+    int entries = 0;
+  };
+  std::vector<Free> capture_frees(const kudu::Descriptor& desc,
+                                  std::vector<std::string>* errors) const;
+  // The first cycle from the fetch on that the sequencer sees the interlock level (8.1).
+  uint64_t interlock_seen(uint64_t* first_high) const;
   void evaluate(Prediction& pred, bool up_to_load) const;
   void undecided(Prediction& pred, const std::string& why) const;
   int stream_of(uint64_t addr, uint32_t* entry) const;
@@ -228,14 +263,15 @@ class Predictor {
   uint64_t rd_err_cycle_ = 0;   // first table beat with RRESP error
   bool wr_err_ = false;
   uint64_t wr_err_cycle_ = 0;   // first capture burst with BRESP error
-  std::vector<std::pair<uint64_t, int>> frees_;  // v bursts' last W handshakes, entries freed
-  bool interlock_ = false;
-  uint64_t interlock_cycle_ = 0;
+  std::vector<WriteBeat> w_beats_;
+  // interlock_i high from first to last cycle: [from, to), to kNoInterlock while high.
+  std::vector<std::pair<uint64_t, uint64_t>> interlock_runs_;
   std::vector<uint64_t> trig_pins_;                 // ignored triggers' first high cycles
   std::vector<std::pair<uint64_t, int>> phases_;    // phase_o changes: (cycle, phase)
   uint64_t phases_until_ = 0;                        // last cycle phase_o was observed
   bool status_b_ = false;
   uint32_t status_resp_ = 0;
+  uint64_t status_b_cycle_ = 0;
   uint64_t unexpected_reads_ = 0;
   bool load_decided_ = false;
   bool loads_ = false;

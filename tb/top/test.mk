@@ -82,3 +82,15 @@ top_late_trigger_CMD = $(BIN_top_div128) $(VRUN_ARGS) +verilator+seed+115 +seed=
 RUNS += top_interlock_idle
 top_interlock_idle_DEPS = $(BIN_top_div128) $(TOP_CASES)
 top_interlock_idle_CMD = $(BIN_top_div128) $(VRUN_ARGS) +verilator+seed+116 +seed=116 +case=interlock_idle
+
+# Write stalls at the very edge of capture overflow, on both sides, with the last beat's take
+# into the master's W stage well before its handshake on the bus.
+RUNS += top_capture_edge
+top_capture_edge_DEPS = $(BIN_top_div128) $(TOP_CASES)
+top_capture_edge_CMD = $(BIN_top_div128) $(VRUN_ARGS) +verilator+seed+117 +seed=117 +case=capture_edge
+
+# interlock_i held high across a trigger, released in the fetch, mid-pulse and between pulses,
+# and on either side of the synchronizer's edge at the fetch's first cycle.
+RUNS += top_interlock_trigger
+top_interlock_trigger_DEPS = $(BIN_top_div128) $(TOP_CASES)
+top_interlock_trigger_CMD = $(BIN_top_div128) $(VRUN_ARGS) +verilator+seed+118 +seed=118 +case=interlock_trigger
