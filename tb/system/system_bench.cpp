@@ -1,8 +1,8 @@
-// System bench run: eight probes of one cavity -> kudu_vsum -> kudu_llrf -> kudu_predistort ->
-// klystron -> the cavity; the monitor port into kudu_lsq, kudu_detune_est and kudu_interlock,
-// whose trip drives interlock_i. The bit-true models run chained the same way, each fed only by
-// the model before it, and every block is compared with its own model; a reset in operation,
-// three pulses from one rewritten descriptor, and an interlock trip to end.
+// System bench: eight probes of one cavity -> kudu_vsum -> kudu_llrf -> kudu_predistort -> klystron
+// -> the cavity; the monitor port into kudu_lsq, kudu_detune_est and kudu_interlock, whose trip
+// drives interlock_i. The bit-true models run chained the same way and every block is compared with
+// its own model. Scenario "chain": reset in operation, rewrites, a field trip; "faults": a read
+// stall, RRESP and BRESP aborts, a trip released by clear_i, a quench trip.
 #include <verilated.h>
 
 #include <algorithm>
@@ -17,6 +17,7 @@
 #include <random>
 #include <stdexcept>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "Vkudu_tb_system.h"
@@ -63,6 +64,8 @@ const kudu_bench::LlrfPins kLlrfPins{true, kStartDelay, kAdcDelay, kRdCache, kRd
 // Status flags (kudu_llrf specification, 5.4).
 constexpr uint32_t kFlagDone = 1u << 0;
 constexpr uint32_t kFlagAborted = 1u << 2;
+constexpr uint32_t kFlagRdErr = 1u << 10;
+constexpr uint32_t kFlagWrErr = 1u << 11;
 constexpr uint32_t kFlagInterlock = 1u << 13;
 constexpr uint32_t kFlagTrigIgnored = 1u << 14;
 constexpr uint32_t kFlagSaturated = 1u << 15;
@@ -75,6 +78,17 @@ const cplx kCavityF = std::polar(5.0e-3, 0.2);
 constexpr double kTargetField = 0.85;   // flattop field, full-scale units
 constexpr double kLoopGain = 4.0;       // kudu_llrf GAIN table, real
 constexpr uint32_t kLsqRows = 1500;     // kudu_lsq's judged decay window: its specification's 1,500 rows
+constexpr uint64_t kWatchdogCycles = 3000000;
+// The quench: the cavity's loaded Q collapses to omega_half*T = 0.05 per sample, so |v|^2 falls by
+// exp(-0.1) = 0.905 a sample, below the interlock's decay ratio of 0.98.
+const int64_t kQuenchWHalfT = kudu_bench::e_fmt(0.05);
+// The table entries the prefetch holds at the first sample: the staging register and 16 in the
+// FIFO (kudu_llrf specification, 8.1).
+constexpr uint32_t kPrimeEntries = 17;
+// The host's interlock clear after a trip, in cycles from the interlock model's trip: a short
+// clear before the quiet time has passed (not gone: it must do nothing), then clear_i held from
+// kClearHoldFrom until kClearHoldAfter cycles after the release.
+constexpr uint64_t kClearEarlyAt = 20, kClearEarlyLen = 8, kClearHoldFrom = 64, kClearHoldAfter = 16;
 
 int64_t sext(uint64_t raw, int width) { return kudu::sign_extend(raw, width); }
 
@@ -242,13 +256,21 @@ LsqFit lsq_fit(const kudu_lsq::Record& rec, bool with_drive, double dw_programme
 // ---------------------------------------------------------------------------
 // Pulses
 // ---------------------------------------------------------------------------
+// What a pulse is built to do: run to the end, or be cut by one abort cause.
+enum class Expect { Done, FieldTrip, QuenchTrip, RdErr, WrErr };
+
 struct PulsePlan {
   std::string name;
   Descriptor desc;
   std::vector<TableEntry> tables;
   uint64_t addr = 0;            // descriptor address
   uint64_t status_base = 0;
-  bool expect_trip = false;
+  Expect expect = Expect::Done;
+  bool lsq_cut = false;         // kudu_lsq's range is still open at the abort
+  int quench_at = -1;           // sample index whose tick the cavity's loaded Q collapses after
+  int stall_at = -1;            // sample index whose tick a read stall starts after
+  uint64_t stall_cycles = 0;
+  bool clear_after_trip = false;  // the host clears the interlock after this pulse's trip
   bool cut_by_reset = false;    // reset in operation mid-pulse: no status, nothing judged
   int64_t cavity_dw = 0;        // the cavity's detuning during this pulse, E format
   double chain_gain = 0.0;      // predistorter and klystron, linear, the table this pulse runs
@@ -266,6 +288,14 @@ struct PulsePlan {
   bool rtl_trip_seen = false, rtl_zero_seen = false;
   uint64_t rtl_trip_cycle = 0, rtl_offending_c0 = 0, rtl_zero_cycle = 0;
   uint32_t rtl_abort_index = 0, rtl_flags = 0;
+  // Bus side (the memory model's handshakes): the first error response, the error flags it
+  // adds, and when each table entry landed, by stream (SP, GAIN, FF).
+  bool bus_event_seen = false;
+  uint64_t bus_event_cycle = 0;
+  uint32_t bus_err_flags = 0;
+  std::vector<uint64_t> land[3];
+  std::vector<std::pair<uint64_t, uint64_t>> err_bursts;  // [lo, hi) of the bursts answered SLVERR
+  uint64_t stall_from = 0;
   // Run time, model chain.
   bool first_seen = false;
   uint64_t first_tick_cycle = 0;
@@ -273,10 +303,12 @@ struct PulsePlan {
   std::vector<Cplx> cap_u, cap_v;
   std::map<uint32_t, uint64_t> model_mon_cycle;
   bool predicted_abort = false;
+  uint32_t abort_flags = 0;     // the predicted abort's flags
   int predicted_index = -1;
   uint64_t predicted_pin_cycle = 0, predicted_zero_cycle = 0, model_offending_c0 = 0;
   int model_cause = 0;
   uint32_t model_trip_index = 0;
+  uint64_t model_trip_cycle = 0, model_release_cycle = 0;
   std::vector<de::Est> decay_est;
   bool have_de_record = false;
   de::Record de_record;
@@ -300,6 +332,16 @@ struct LlrfDue {
   kudu::TickOut out;
 };
 
+// A tick of the kudu_llrf model waits for its sample's decision cycle (the DAC-load cycle, strobe +
+// latency - 1, specification 8.2), so that an abort seen before it suppresses the sample.
+struct PendingTick {
+  uint64_t strobe = 0;
+  uint64_t decision = 0;
+  uint64_t due = 0;
+  long tick = 0;
+  kudu::TickIn in;
+};
+
 struct EstDue {
   uint64_t cycle = 0;
   de::Est est;
@@ -319,7 +361,7 @@ struct PdWrite {
 class Bench : public kudu_bench::LlrfBench<Vkudu_tb_system> {
  public:
   Bench(VerilatedContext* ctx, uint32_t seed)
-      : LlrfBench(ctx, seed, kLlrfPins, 2000000, 30),
+      : LlrfBench(ctx, seed, kLlrfPins, kWatchdogCycles, 30),
         llrf_model(kudu::Config{kDataW, kStateW}),
         vsum_model(kDataW),
         pd_model(kudu_pd::Params{kDataW, kPdDepth}),
@@ -361,7 +403,8 @@ class Bench : public kudu_bench::LlrfBench<Vkudu_tb_system> {
     load_countdown = 0;
     delay_loaded = false;
     prev_if_out = 0;
-    model_index = -1;
+    strobe_index = -1;
+    pending_ticks.clear();
     vsum_q.clear();
     dac_q.clear();
     mon_q.clear();
@@ -370,15 +413,16 @@ class Bench : public kudu_bench::LlrfBench<Vkudu_tb_system> {
     model_dac = Cplx{};
     model_zero_at = ~0ull;
     prev_model_trip = prev_rtl_trip = false;
+    clear_armed = false;
     std::fill(std::begin(lsq_model_words), std::end(lsq_model_words), 0u);
     std::fill(std::begin(de_model_words), std::end(de_model_words), 0u);
     reset();
   }
 
-  // Runs until the model chain's pulse reaches a sample index.
+  // Runs until the pulse reaches a sample index (its tick).
   void run_to_index(int index) {
     const uint64_t stop = cycle + (kStartDelay + index + 4ull) * kDiv;
-    while (model_index < index) {
+    while (strobe_index < index) {
       if (cycle >= stop) throw std::runtime_error("the pulse never reached sample " + std::to_string(index));
       step();
     }
@@ -408,6 +452,9 @@ class Bench : public kudu_bench::LlrfBench<Vkudu_tb_system> {
     }
     if (host.rewrite_busy()) error(plan.name + ": the descriptor rewrite had not landed by the trigger");
     if (!pd_queue_.empty()) error(plan.name + ": the predistorter table had not been written by the trigger");
+    if (!pending_ticks.empty()) error(plan.name + ": a model tick still waits for its decision at the trigger");
+    // A trip already latched would abort the pulse in its fetch, a case the model chain does not predict.
+    if (il_model.outputs().trip) error(plan.name + ": the interlock model is tripped at the trigger");
     raise_trigger(plan.addr);
     plan.trig_cycle = cycle;
     plan.boundary_cycle = cycle + kBoundaryAfterTrig;
@@ -418,6 +465,7 @@ class Bench : public kudu_bench::LlrfBench<Vkudu_tb_system> {
     // The cavity's tuner moved between the pulses: both cavities from the next tick on.
     cavity_ab = kudu::pole(kWHalfT, plan.cavity_dw);
     load_countdown = static_cast<int>(kStartDelay);
+    strobe_pulse_len = static_cast<int>(plan.desc.n_all());
     plan.cap_have.assign(plan.desc.n_all(), false);
     plan.cap_u.assign(plan.desc.n_all(), Cplx{});
     plan.cap_v.assign(plan.desc.n_all(), Cplx{});
@@ -429,6 +477,14 @@ class Bench : public kudu_bench::LlrfBench<Vkudu_tb_system> {
     trig = true;
     trig_off_at = cycle + kudu_bench::kTrigHighCycles;
     ++plan.ignored_trigs;
+  }
+
+  // The host's interlock clear for this pulse's trip (kClearEarlyAt and after).
+  void arm_clear(PulsePlan& plan) {
+    clear_armed = true;
+    clear_plan = &plan;
+    clear_trip_cycle = 0;
+    clear_release_cycle = 0;
   }
 
   void wait_end(PulsePlan& plan, const std::function<void()>& during = {}) {
@@ -535,7 +591,15 @@ class Bench : public kudu_bench::LlrfBench<Vkudu_tb_system> {
   int load_countdown = 0;
   bool delay_loaded = false;
   int64_t prev_if_out = 0;
-  int model_index = -1;  // the model's last sample index (-1 between pulses)
+  int strobe_index = -1;     // the pulse's sample index at its tick (-1 between pulses)
+  int strobe_pulse_len = 0;
+  std::deque<PendingTick> pending_ticks;
+
+  // The interlock's clear_i, the same pin for both chains.
+  bool il_clear = false;
+  bool clear_armed = false;
+  PulsePlan* clear_plan = nullptr;
+  uint64_t clear_trip_cycle = 0, clear_release_cycle = 0;
 
   std::deque<VsumDue> vsum_q;
   std::deque<LlrfDue> dac_q;
@@ -576,6 +640,18 @@ class Bench : public kudu_bench::LlrfBench<Vkudu_tb_system> {
       pd_wr_valid_ = !pd_in_.commit;
       pd_queue_.pop_front();
     }
+    il_clear = clear_level();
+  }
+
+  // clear_i of this cycle, from the interlock model's trip and release cycles.
+  bool clear_level() {
+    if (!clear_armed || clear_trip_cycle == 0) return false;
+    if (clear_release_cycle != 0 && cycle >= clear_release_cycle + kClearHoldAfter) {
+      clear_armed = false;
+      return false;
+    }
+    const uint64_t since = cycle - clear_trip_cycle;
+    return (since >= kClearEarlyAt && since < kClearEarlyAt + kClearEarlyLen) || since >= kClearHoldFrom;
   }
 
   void drive_inputs() override {
@@ -596,7 +672,7 @@ class Bench : public kudu_bench::LlrfBench<Vkudu_tb_system> {
     uint32_t il_words[kudu_il::kCfgWords];
     kudu_il::pack_cfg(il_shadow, il_words);
     for (int word = 0; word < kudu_il::kCfgWords; ++word) top->il_cfg_i[word] = il_words[word];
-    top->il_clear_i = 0;
+    top->il_clear_i = il_clear;
   }
 
   void drive_channels() { kudu_bench::drive_probe_pins(*top, ch_data); }
@@ -643,36 +719,143 @@ class Bench : public kudu_bench::LlrfBench<Vkudu_tb_system> {
 
     // kudu_llrf takes adc_delay with its first pulse's active-set load (before sample 0):
     // before it, its capture cycle is the strobe cycle, where the sum of the tick before shows.
-    if (load_countdown > 0 && --load_countdown == 0) delay_loaded = true;
-    kudu::TickIn in;
-    in.adc = delay_loaded ? vsum.sample.if_out : prev_if_out;
+    if (load_countdown > 0 && --load_countdown == 0) {
+      delay_loaded = true;
+      strobe_index = 0;
+    } else if (strobe_index >= 0 && ++strobe_index >= strobe_pulse_len) {
+      strobe_index = -1;
+    }
+    PendingTick pending;
+    pending.in.adc = delay_loaded ? vsum.sample.if_out : prev_if_out;
     prev_if_out = vsum.sample.if_out;
-    LlrfDue llrf;
-    llrf.strobe = cycle;
-    llrf.tick = model_ticks;
-    llrf.cycle = cycle + static_cast<uint64_t>(kudu::ctrl_latency(delay_loaded ? kAdcDelay : 0));
-    llrf.out = llrf_model.tick(in);
-    const kudu::TickOut& out = llrf.out;
-    model_index = out.index;
-    if (model_pulse != nullptr && out.role != kudu::Role::Idle && out.index >= 0) {
-      PulsePlan& plan = *model_pulse;
-      if (out.index == 0 && !plan.first_seen) {
-        plan.first_seen = true;
-        plan.first_tick_cycle = cycle;
-      }
-      if (out.capture && out.index < static_cast<int>(plan.cap_have.size())) {
-        plan.cap_have[out.index] = true;
-        plan.cap_u[out.index] = out.cap_u;
-        plan.cap_v[out.index] = out.cap_v;
-      }
-    }
-    dac_q.push_back(llrf);
-    if (out.mon_valid) {
-      LlrfDue mon = llrf;
-      mon.cycle = llrf.cycle + 1;
-      mon_q.push_back(mon);
-    }
+    pending.strobe = cycle;
+    pending.tick = model_ticks;
+    pending.due = cycle + static_cast<uint64_t>(kudu::ctrl_latency(delay_loaded ? kAdcDelay : 0));
+    pending.decision = pending.due - 1;
+    pending_ticks.push_back(pending);
     ++model_ticks;
+    tick_events();
+  }
+
+  // What the plant and the memory do at a pulse's tick: the quench switches both cavities to the
+  // collapsed loaded Q from the next tick on; the read stall holds every R beat from the next cycle.
+  void tick_events() {
+    if (model_pulse == nullptr || strobe_index < 0) return;
+    PulsePlan& plan = *model_pulse;
+    if (strobe_index == plan.quench_at) cavity_ab = kudu::pole(kQuenchWHalfT, plan.cavity_dw);
+    if (strobe_index == plan.stall_at && plan.stall_cycles > 0) {
+      plan.stall_from = cycle + 1;
+      mem.stall_r(plan.stall_from, plan.stall_cycles);
+    }
+  }
+
+  // The kudu_llrf model's tick of each sample in its decision cycle, after every abort seen
+  // before it has been given to the model.
+  void llrf_decisions() {
+    while (!pending_ticks.empty() && pending_ticks.front().decision <= cycle) {
+      const PendingTick pending = pending_ticks.front();
+      pending_ticks.pop_front();
+      if (pending.decision < cycle) error("a model tick passed its decision cycle");
+      LlrfDue llrf;
+      llrf.strobe = pending.strobe;
+      llrf.tick = pending.tick;
+      llrf.cycle = pending.due;
+      llrf.out = llrf_model.tick(pending.in);
+      const kudu::TickOut& out = llrf.out;
+      if (model_pulse != nullptr && out.role != kudu::Role::Idle && out.index >= 0) {
+        PulsePlan& plan = *model_pulse;
+        if (out.index == 0 && !plan.first_seen) {
+          plan.first_seen = true;
+          plan.first_tick_cycle = pending.strobe;
+        }
+        if (out.capture && out.index < static_cast<int>(plan.cap_have.size())) {
+          plan.cap_have[out.index] = true;
+          plan.cap_u[out.index] = out.cap_u;
+          plan.cap_v[out.index] = out.cap_v;
+        }
+      }
+      dac_q.push_back(llrf);
+      if (out.mon_valid) {
+        LlrfDue mon = llrf;
+        mon.cycle = llrf.cycle + 1;
+        mon_q.push_back(mon);
+      }
+    }
+  }
+
+  // The AXI handshakes of this cycle (the memory model's events). An error response to the
+  // running pulse's table read or capture write predicts its abort from the handshake's cycle
+  // alone (specification 8.1); every table beat's landing is kept for the read-stall figure.
+  void bus_cycle() {
+    if (running == nullptr) return;
+    PulsePlan& plan = *running;
+    const uint64_t n_tab = plan.desc.n_tab();
+    const uint64_t n_all = plan.desc.n_all();
+    const uint64_t stream_base[3] = {plan.desc.sp_base, plan.desc.gain_base, plan.desc.ff_base};
+    for (const kudu_tb::AxiEvent& event : mem.events()) {
+      if (event.kind == kudu_tb::AxiEvent::RBeat) {
+        int stream = -1;
+        uint64_t entry = 0;
+        for (int s = 0; s < 3; ++s) {
+          if (event.addr >= stream_base[s] && event.addr < stream_base[s] + 8 * n_tab) {
+            stream = s;
+            entry = (event.addr - stream_base[s]) / 8;
+          }
+        }
+        if (event.resp == kudu_tb::AxiMem::kRespOkay) {
+          if (stream < 0) continue;
+          std::vector<uint64_t>& land = plan.land[stream];
+          if (land.size() < n_tab) land.resize(n_tab, 0);
+          land[entry] = event.cycle;
+          continue;
+        }
+        if (stream < 0) {
+          error(plan.name + ": an RRESP error outside the pulse's tables");
+          continue;
+        }
+        predict_bus_abort(plan, kudu::AbortCause::RdErr, event.cycle);
+      } else if (event.kind == kudu_tb::AxiEvent::BResp && event.resp != kudu_tb::AxiMem::kRespOkay) {
+        const bool capture = (event.addr >= plan.desc.ucap_base && event.addr < plan.desc.ucap_base + 8 * n_all) ||
+                             (event.addr >= plan.desc.vcap_base && event.addr < plan.desc.vcap_base + 8 * n_all);
+        if (!capture) {
+          error(plan.name + ": a BRESP error outside the pulse's capture buffers");
+          continue;
+        }
+        plan.err_bursts.push_back({event.addr, event.addr + 8ull * (event.len + 1)});
+        predict_bus_abort(plan, kudu::AbortCause::WrErr, event.cycle);
+      }
+    }
+  }
+
+  // An error response in handshake cycle h: seen by the sequencer at h + 2, the sample index from
+  // the decision cycles, the DAC zero three cycles after it is seen (specification 8.1). A later
+  // error only adds its flag (specification 5.4).
+  void predict_bus_abort(PulsePlan& plan, kudu::AbortCause cause, uint64_t handshake) {
+    const uint32_t flag = cause == kudu::AbortCause::RdErr ? kFlagRdErr : kFlagWrErr;
+    plan.bus_err_flags |= flag;
+    if (!plan.bus_event_seen) {
+      plan.bus_event_seen = true;
+      plan.bus_event_cycle = handshake;
+    }
+    if (plan.predicted_abort) return;
+    if (!plan.first_seen) {
+      error(plan.name + ": a bus error before the pulse's first sample, which this bench does not predict");
+      return;
+    }
+    const int n_all = static_cast<int>(plan.desc.n_all());
+    const int64_t seen = kudu::abort_seen_cycle(cause, static_cast<int64_t>(handshake));
+    const int index =
+        kudu::abort_index_for_cycle(seen, static_cast<int64_t>(plan.first_tick_cycle), kDiv, kAdcDelay, n_all);
+    if (index >= n_all) {
+      error(plan.name + ": a bus error after the last sample's decision, which this bench does not predict");
+      return;
+    }
+    plan.predicted_abort = true;
+    plan.abort_flags = kFlagAborted | flag;
+    plan.predicted_index = index;
+    plan.predicted_zero_cycle = static_cast<uint64_t>(kudu::drive_zero_cycle(seen));
+    llrf_model.abort_from(index);
+    model_zero_at = plan.predicted_zero_cycle;
   }
 
   // ---------------------------------------------------------------------------
@@ -693,6 +876,8 @@ class Bench : public kudu_bench::LlrfBench<Vkudu_tb_system> {
       lsq_owner = model_pulse;
     }
 
+    bus_cycle();
+    llrf_decisions();
     dac_cycle();
     monitor_port_cycle();
     vsum_cycle();
@@ -885,7 +1070,7 @@ class Bench : public kudu_bench::LlrfBench<Vkudu_tb_system> {
     }
     kudu_il::Inputs in;
     in.cfg = il_shadow;
-    in.clear = false;
+    in.clear = il_clear;
     in.boundary = boundary_now();
     if (model_mon_valid) {
       in.mon_valid = true;
@@ -908,6 +1093,8 @@ class Bench : public kudu_bench::LlrfBench<Vkudu_tb_system> {
         const kudu_bench::InterlockAbort abort = kudu_bench::predict_interlock_abort(
             cycle, plan.first_tick_cycle, kDiv, kAdcDelay, static_cast<int>(plan.desc.n_all()));
         plan.predicted_abort = true;
+        plan.abort_flags = kFlagAborted | kFlagInterlock;
+        plan.model_trip_cycle = cycle;
         plan.predicted_pin_cycle = abort.pin_cycle;
         plan.predicted_zero_cycle = abort.zero_cycle;
         plan.predicted_index = abort.index;
@@ -917,6 +1104,11 @@ class Bench : public kudu_bench::LlrfBench<Vkudu_tb_system> {
         llrf_model.abort_from(plan.predicted_index);
         model_zero_at = plan.predicted_zero_cycle;
       }
+    }
+    if (clear_armed && after.trip && !prev_model_trip && clear_trip_cycle == 0) clear_trip_cycle = cycle;
+    if (clear_armed && clear_trip_cycle != 0 && prev_model_trip && !after.trip && clear_release_cycle == 0) {
+      clear_release_cycle = cycle;
+      clear_plan->model_release_cycle = cycle;
     }
     prev_model_trip = after.trip;
 
@@ -929,7 +1121,8 @@ class Bench : public kudu_bench::LlrfBench<Vkudu_tb_system> {
         plan.rtl_trip_cycle = cycle;
         plan.rtl_offending_c0 = plan.rtl_mon_cycle[top->il_trip_index_o];
       }
-      if (plan.rtl_trip_seen && !plan.rtl_zero_seen && top->dac_i_o == 0 && top->dac_q_o == 0) {
+      const bool cut = plan.rtl_trip_seen || plan.bus_event_seen;
+      if (cut && !plan.rtl_zero_seen && top->dac_i_o == 0 && top->dac_q_o == 0) {
         plan.rtl_zero_seen = true;
         plan.rtl_zero_cycle = cycle;
       }
@@ -937,13 +1130,14 @@ class Bench : public kudu_bench::LlrfBench<Vkudu_tb_system> {
     prev_rtl_trip = rtl_trip;
   }
 
-  // kudu_lsq against its cycle model (busy_i of the model tied high: every pulse here closes
-  // on its own range, before busy_o falls).
+  // kudu_lsq against its cycle model. Both take busy_o as busy_i: the fall closes a pulse that
+  // kudu_llrf aborted with the range open, and its cycle hangs on the drain's bus responses, which
+  // the kudu_llrf model does not time (the record's content is the model's).
   void lsq_cycle() {
     kudu_lsq::CycleIn in;
     in.shadow = lsq_shadow;
     in.boundary = boundary_now();
-    in.busy = true;
+    in.busy = top->busy_o != 0;
     if (model_mon_valid) {
       in.mon.valid = true;
       in.mon.u_re = model_mon.mon_u.re;
@@ -1084,11 +1278,12 @@ class Bench : public kudu_bench::LlrfBench<Vkudu_tb_system> {
     want.pulse_count = static_cast<uint32_t>(plan.pulse_count);
     uint32_t flags = 0;
     if (plan.predicted_abort) {
-      flags |= kFlagAborted | kFlagInterlock;
+      flags |= plan.abort_flags;
       want.abort_index = static_cast<uint16_t>(plan.predicted_index);
     } else {
       flags |= kFlagDone;
     }
+    flags |= plan.bus_err_flags;
     if (plan.ignored_trigs > 0) flags |= kFlagTrigIgnored;
     if (llrf_model.sat_count() > 0) flags |= kFlagSaturated;
     if (llrf_model.emu_state_sat()) flags |= kFlagEmuStateSat;
@@ -1121,15 +1316,25 @@ class Bench : public kudu_bench::LlrfBench<Vkudu_tb_system> {
       error(plan.name + ": status record in memory " + kudu_tb::status_text(in_mem) + ", the model chain's " +
             kudu_tb::status_text(want));
     }
-    if (plan.expect_trip != plan.predicted_abort) {
-      error(plan.name + (plan.expect_trip ? ": the model chain predicted no trip" : ": an unexpected trip"));
+    const bool expect_abort = plan.expect != Expect::Done;
+    if (expect_abort != plan.predicted_abort) {
+      error(plan.name + (expect_abort ? ": the model chain predicted no abort" : ": an unexpected abort"));
     }
     // Capture buffers: every captured sample of a normal pulse; after an abort, a word either
-    // holds the model's value or was never written, and nothing from the abort index on.
+    // holds the model's value or was never written, and nothing from the abort index on. A burst
+    // answered SLVERR left its words as they were (the memory model drops its data).
     const uint32_t n_all = plan.desc.n_all();
+    auto dropped = [&](uint64_t addr) {
+      for (const auto& burst : plan.err_bursts) {
+        if (addr >= burst.first && addr < burst.second) return true;
+      }
+      return false;
+    };
     for (uint32_t k = 0; k < n_all + 8; ++k) {
-      const uint64_t u_word = host.read_word(plan.desc.ucap_base + 8ull * k);
-      const uint64_t v_word = host.read_word(plan.desc.vcap_base + 8ull * k);
+      const uint64_t u_addr = plan.desc.ucap_base + 8ull * k;
+      const uint64_t v_addr = plan.desc.vcap_base + 8ull * k;
+      const uint64_t u_word = host.read_word(u_addr);
+      const uint64_t v_word = host.read_word(v_addr);
       const bool have = k < n_all && plan.cap_have[k];
       const bool canary = u_word == Host::kCanary && v_word == Host::kCanary;
       if (!have) {
@@ -1137,7 +1342,9 @@ class Bench : public kudu_bench::LlrfBench<Vkudu_tb_system> {
         continue;
       }
       ++capture_words;
-      const bool match = u_word == kudu::pack_cplx(plan.cap_u[k]) && v_word == kudu::pack_cplx(plan.cap_v[k]);
+      const bool u_ok = dropped(u_addr) ? u_word == Host::kCanary : u_word == kudu::pack_cplx(plan.cap_u[k]);
+      const bool v_ok = dropped(v_addr) ? v_word == Host::kCanary : v_word == kudu::pack_cplx(plan.cap_v[k]);
+      const bool match = u_ok && v_ok;
       if (!match && !(plan.predicted_abort && canary)) {
         error(plan.name + ": capture word " + std::to_string(k) + " differs from the model's");
       }
@@ -1276,147 +1483,387 @@ void judge_de(Bench& bench, const PulsePlan& plan) {
               worst_j, worst_amp, worst_err, plan.chain.e_lsb, plan.name.c_str(), start_ratio, plan.name.c_str(), slope_ratio);
 }
 
+// kudu_lsq on a pulse that kudu_llrf aborted with the range open (its specification, 5.4): closed
+// at the fall of busy_i, aborted, with the rows received so far: in window mode the samples from
+// win_start to the one before the abort index, each the row of its own index.
+void check_lsq_cut(Bench& bench, const PulsePlan& plan) {
+  if (!plan.have_lsq_record) {
+    bench.error(plan.name + ": no kudu_lsq record");
+    return;
+  }
+  const kudu_lsq::Record& rec = plan.lsq_record;
+  if (!rec.aborted) bench.error(plan.name + ": kudu_lsq's record of the aborted pulse is not marked aborted");
+  if (rec.row_limit || rec.seq_err || rec.overrun || rec.base_clip) {
+    bench.error(plan.name + ": kudu_lsq record has a flag other than aborted set");
+  }
+  int want_rows = -1;
+  if (plan.lsq.range_sel == kudu_lsq::kRangeWindow && plan.predicted_index > static_cast<int>(plan.lsq.win_start)) {
+    want_rows = plan.predicted_index - static_cast<int>(plan.lsq.win_start);
+    if (static_cast<uint32_t>(want_rows) > plan.lsq.win_len) bench.error(plan.name + ": the window closes before the abort");
+  }
+  if (want_rows < 0) bench.error(plan.name + ": kudu_lsq's window does not straddle the abort");
+  if (rec.rows != want_rows) {
+    bench.error(plan.name + ": kudu_lsq closed with " + std::to_string(rec.rows) + " rows, the abort index gives " +
+                std::to_string(want_rows));
+  }
+  std::printf("MEASURED lsq_%s_rows=%d (window from k %u, aborted at k %d: closed at busy_o's fall, aborted)\n",
+              plan.name.c_str(), rec.rows, plan.lsq.win_start, plan.predicted_index);
+}
+
+// The read stall's figure: how long before its sample's tick each table entry past the prime
+// landed (the last of its three streams), the least over the pulse.
+struct StallFigure {
+  int64_t slack = -1;
+  int entry = -1;
+};
+StallFigure stall_figure(Bench& bench, const PulsePlan& plan) {
+  StallFigure figure;
+  const uint32_t n_tab = plan.desc.n_tab();
+  for (uint32_t entry = kPrimeEntries; entry < n_tab; ++entry) {
+    uint64_t landed = 0;
+    for (const std::vector<uint64_t>& land : plan.land) {
+      if (entry >= land.size() || land[entry] == 0) {
+        bench.error(plan.name + ": table entry " + std::to_string(entry) + " never landed");
+        return figure;
+      }
+      landed = std::max(landed, land[entry]);
+    }
+    const int64_t tick = static_cast<int64_t>(plan.first_tick_cycle + static_cast<uint64_t>(entry) * kDiv);
+    const int64_t slack = tick - static_cast<int64_t>(landed);
+    if (figure.entry < 0 || slack < figure.slack) {
+      figure.slack = slack;
+      figure.entry = static_cast<int>(entry);
+    }
+  }
+  return figure;
+}
+
+// ---------------------------------------------------------------------------
+// Scenarios
+// ---------------------------------------------------------------------------
+constexpr uint32_t kFill = 400, kFlat = 100, kDecay = 2000;
+// The first clean decay sample: v_k on the monitor draws on the cavity outputs k, k-1 and
+// k-2 (kudu_vsum's detectors, then kudu_llrf's: one sample more than a single detector,
+// kudu_detune_est specification 11.1), so v_k = E v_(k-1) holds from decay sample j = 3 on
+// and v_k = E^2 v_(k-2) from j = 4. kudu_detune_est fits from j = L + 2; kudu_lsq's clean
+// rows start at j = 3.
+constexpr uint32_t kCleanRow = kFill + kFlat + 3;
+
+// Probes: gains 0.55 to 1.0 (a probe stays below full scale at the flattop field), any phase,
+// offsets up to 1 % of full scale.
+void draw_probes(Bench& bench) {
+  std::uniform_real_distribution<double> gain(0.55, 1.0);
+  std::uniform_real_distribution<double> angle(-3.1, 3.1);
+  std::uniform_real_distribution<double> offset(-0.01, 0.01);
+  for (int c = 0; c < kNumCh; ++c) {
+    const cplx probe_gain = std::polar(gain(bench.rng), angle(bench.rng));
+    bench.probes[c].gain_re = clamp_bits(std::ldexp(probe_gain.real(), kProbeFrac), 20);
+    bench.probes[c].gain_im = clamp_bits(std::ldexp(probe_gain.imag(), kProbeFrac), 20);
+    bench.probes[c].off_re = q_data(offset(bench.rng));
+    bench.probes[c].off_im = q_data(offset(bench.rng));
+  }
+}
+
+kudu_il::Cfg nominal_interlock() {
+  kudu_il::Cfg nominal;
+  nominal.field_en = true;
+  nominal.field_lim_sq = limit_sq(0.97);
+  nominal.field_count = 3;
+  nominal.drive_en = true;
+  nominal.drive_lim_sq = limit_sq(0.9);
+  nominal.drive_count = 2;
+  nominal.decay_en = true;
+  nominal.decay_ratio = 256901;  // 0.98; the free decay is exp(-2 omega_half T) = 0.9973 per sample
+  nominal.decay_count = 4;
+  nominal.fall_en = true;
+  nominal.fall_ratio = 131072;   // 0.5
+  nominal.fall_drive_sq = limit_sq(0.05);
+  nominal.fall_count = 4;
+  nominal.ratio_min_sq = 4000ull * 4000ull;  // ratio checks above 4,000 LSB (the chain's noise)
+  nominal.clear_quiet = 2 * kDiv;
+  return nominal;
+}
+
+PulsePlan* add_plan(std::deque<PulsePlan>& plans, const std::string& name, double detune_hz, double chain_gain,
+                    const kudu_vsum::Set& set) {
+  plans.emplace_back();
+  PulsePlan& plan = plans.back();
+  plan.name = name;
+  plan.cavity_dw = e_fmt(kTwoPi * detune_hz * kT);
+  plan.chain_gain = chain_gain;
+  plan.vsum_set = set;
+  return &plan;
+}
+
+// What a scenario must have produced by its end.
+struct Tally {
+  size_t pulses = 0;
+  long boundaries = 0, irqs = 0, lsq_records = 0, de_records = 0, trip_count = 0;
+};
+
+// A reset in operation, three pulses from one descriptor address rewritten mid-pulse by the host,
+// an ignored trigger, and a field-limit trip to end.
+Tally run_chain(Bench& bench, std::deque<PulsePlan>& plans) {
+  draw_probes(bench);
+  const kudu_vsum::Set all = calibration(bench.probes, 0xFF);
+  const kudu_vsum::Set seven = calibration(bench.probes, 0xFF & ~(1u << 5));
+  const double gain_one = kSalehAlphaA;  // the klystron's small-signal gain
+  const double gain_two = 1.9;
+  const kudu_il::Cfg nominal = nominal_interlock();
+  kudu_il::Cfg field_low = nominal;
+  field_low.field_lim_sq = limit_sq(0.5);  // the deliberate trip: a field limit set low
+
+  PulsePlan* cut = add_plan(plans, "p0_reset", 150.0, gain_one, all);
+  cut->lsq = {true, kudu_lsq::kRangeDecay, 1, 11, 0, 0};
+  cut->de_cfg = {uint64_t{1} << 26, 4, 0, true};
+  cut->il = nominal;
+  bench.make_pulse(*cut, std::polar(kTargetField, 0.4), kFill, kFlat, 40);
+  PulsePlan* first = add_plan(plans, "p1", 150.0, gain_one, all);
+  first->lsq = {true, kudu_lsq::kRangeWindow, 1, 11, kCleanRow, kLsqRows};
+  first->de_cfg = {uint64_t{1} << 26, 4, 0, true};
+  first->il = nominal;
+  bench.make_pulse(*first, std::polar(kTargetField, 0.4), kFill, kFlat, kDecay);
+  PulsePlan* second = add_plan(plans, "p2", -250.0, gain_two, seven);
+  second->lsq = {true, kudu_lsq::kRangeDecay, 1, 11, 0, 0};
+  second->de_cfg = {uint64_t{1} << 26, 3, 0, false};
+  second->il = nominal;
+  bench.make_pulse(*second, std::polar(kTargetField, -0.9), kFill, kFlat, kDecay);
+  PulsePlan* third = add_plan(plans, "p3_trip", -250.0, gain_two, all);
+  third->lsq = {true, kudu_lsq::kRangeWindow, 1, 8, 1, 180};  // closes before the trip
+  third->de_cfg = {uint64_t{1} << 26, 4, 0, true};
+  third->il = field_low;
+  third->expect = Expect::FieldTrip;
+  bench.make_pulse(*third, std::polar(kTargetField, 1.2), kFill, kFlat, 300);
+
+  // A pulse from its own descriptor, cut by rst_ni in its fill; then one descriptor address
+  // for the rest: the first version placed, the later ones rewritten by the host with the tag
+  // protocol while the pulse before runs.
+  cut->addr = bench.place_descriptor(cut->desc);
+  const uint64_t desc_addr = bench.place_descriptor(first->desc);
+  first->addr = second->addr = third->addr = desc_addr;
+  bench.vsum_shadow = first->vsum_set;
+  bench.lsq_shadow = first->lsq;
+  bench.de_shadow = first->de_cfg;
+  bench.il_shadow = first->il;
+  bench.reset();
+
+  // The predistorter's table goes in before a pulse and swaps in at its boundary; after the
+  // reset the block passes the drive through until a table swaps in again.
+  bench.write_pd_table(inverse_table(gain_one));
+  bench.run(kPdDepth + 8);
+  bench.trigger(*cut);
+  bench.run_to_index(30);
+  bench.run(kDiv / 3);
+  bench.reset_in_operation(*cut);
+  bench.write_pd_table(inverse_table(gain_one));
+  bench.run(kPdDepth + 8);
+
+  bench.trigger(*first);
+  bool rewritten = false;
+  bench.wait_end(*first, [&] {
+    if (!rewritten && bench.strobe_index >= static_cast<int>(kFill + 30)) {
+      rewritten = true;
+      bench.host.start_rewrite(desc_addr, second->desc, 16, bench.cycle);
+      bench.vsum_shadow = second->vsum_set;  // channel 5 off from the next pulse on
+      bench.lsq_shadow = second->lsq;
+      bench.de_shadow = second->de_cfg;
+      bench.il_shadow = second->il;
+      bench.write_pd_table(inverse_table(gain_two));  // into the shadow bank, swapped at the next boundary
+    }
+  });
+
+  bench.trigger(*second);
+  bool ignored = false;
+  rewritten = false;
+  bench.wait_end(*second, [&] {
+    if (!ignored && bench.strobe_index >= static_cast<int>(kFill + 20)) {
+      ignored = true;
+      bench.ignored_trigger(*second);
+    }
+    if (!rewritten && bench.strobe_index >= static_cast<int>(kFill + 50)) {
+      rewritten = true;
+      bench.host.start_rewrite(desc_addr, third->desc, 16, bench.cycle);
+      bench.vsum_shadow = third->vsum_set;
+      bench.lsq_shadow = third->lsq;
+      bench.de_shadow = third->de_cfg;
+      bench.il_shadow = third->il;
+    }
+  });
+
+  bench.trigger(*third);
+  bench.wait_end(*third);
+
+  Tally tally;
+  tally.pulses = 4;
+  tally.boundaries = 4;
+  tally.irqs = 3;
+  tally.lsq_records = 3;
+  tally.de_records = 2;
+  tally.trip_count = 1;
+  return tally;
+}
+
+// Between two pulses: the next pulse's companion settings into the shadows (each block swaps
+// them in at the boundary).
+void set_shadows(Bench& bench, const PulsePlan& plan) {
+  bench.vsum_shadow = plan.vsum_set;
+  bench.lsq_shadow = plan.lsq;
+  bench.de_shadow = plan.de_cfg;
+  bench.il_shadow = plan.il;
+}
+
+// Each pulse from its own descriptor: a 16-sample read stall ridden out, an RRESP error on a
+// table read, a BRESP error on a capture write, a field-limit trip released by the interlock's
+// clear_i, a pulse that runs after the release, and a quench (the loaded Q collapses in decay)
+// that trips the decay cause.
+// An aborted pulse leaves the cavity filled: it rings down as long as a full decay (to about 7 %,
+// as after a pulse that ran to the end) before the next trigger, so the next fill does not start
+// into a driven-to-saturation error.
+constexpr uint64_t kRingDownCycles = static_cast<uint64_t>(kDecay) * kDiv;
+
+Tally run_faults(Bench& bench, std::deque<PulsePlan>& plans) {
+  draw_probes(bench);
+  const kudu_vsum::Set all = calibration(bench.probes, 0xFF);
+  const double gain_one = kSalehAlphaA;
+  const kudu_il::Cfg nominal = nominal_interlock();
+  kudu_il::Cfg field_low = nominal;
+  field_low.field_lim_sq = limit_sq(0.5);
+  const uint32_t n_tab = kFill + kFlat;
+
+  PulsePlan* stall = add_plan(plans, "f1_stall", 150.0, gain_one, all);
+  stall->lsq = {true, kudu_lsq::kRangeWindow, 1, 11, kCleanRow, kLsqRows};
+  stall->de_cfg = {uint64_t{1} << 26, 4, 0, true};
+  stall->il = nominal;
+  stall->stall_at = static_cast<int>(kFill + 40);
+  stall->stall_cycles = 16ull * kDiv;  // 16 sample periods, from the cycle after a tick
+  bench.make_pulse(*stall, std::polar(kTargetField, 0.4), kFill, kFlat, kDecay);
+
+  PulsePlan* rd_err = add_plan(plans, "f2_rd_err", 150.0, gain_one, all);
+  rd_err->lsq = {true, kudu_lsq::kRangeWindow, 1, 8, 1, 380};  // open at the abort
+  rd_err->lsq_cut = true;
+  rd_err->de_cfg = {uint64_t{1} << 26, 4, 0, true};
+  rd_err->il = nominal;
+  rd_err->expect = Expect::RdErr;
+  bench.make_pulse(*rd_err, std::polar(kTargetField, -0.6), kFill, kFlat, 300);
+
+  PulsePlan* wr_err = add_plan(plans, "f3_wr_err", -250.0, gain_one, all);
+  wr_err->lsq = {true, kudu_lsq::kRangeWindow, 1, 8, 200, 300};  // open at the abort
+  wr_err->lsq_cut = true;
+  wr_err->de_cfg = {uint64_t{1} << 26, 3, 0, false};
+  wr_err->il = nominal;
+  wr_err->expect = Expect::WrErr;
+  bench.make_pulse(*wr_err, std::polar(kTargetField, 1.0), kFill, kFlat, 300);
+
+  PulsePlan* trip = add_plan(plans, "f4_trip", -250.0, gain_one, all);
+  trip->lsq = {true, kudu_lsq::kRangeWindow, 1, 8, 1, 180};  // closes before the trip
+  trip->de_cfg = {uint64_t{1} << 26, 4, 0, true};
+  trip->il = field_low;
+  trip->expect = Expect::FieldTrip;
+  trip->clear_after_trip = true;
+  bench.make_pulse(*trip, std::polar(kTargetField, 1.2), kFill, kFlat, 300);
+
+  PulsePlan* after = add_plan(plans, "f5_after_clear", -250.0, gain_one, all);
+  after->lsq = {true, kudu_lsq::kRangeWindow, 1, 11, kCleanRow, kLsqRows};
+  after->de_cfg = {uint64_t{1} << 26, 4, 0, true};
+  after->il = nominal;
+  bench.make_pulse(*after, std::polar(kTargetField, -0.3), kFill, kFlat, kDecay);
+
+  PulsePlan* quench = add_plan(plans, "f6_quench", 150.0, gain_one, all);
+  quench->lsq = {true, kudu_lsq::kRangeWindow, 1, 11, kCleanRow, 200};  // open at the abort
+  quench->lsq_cut = true;
+  quench->de_cfg = {uint64_t{1} << 26, 4, 0, true};
+  quench->il = nominal;
+  quench->expect = Expect::QuenchTrip;
+  quench->quench_at = static_cast<int>(n_tab + 40);
+  bench.make_pulse(*quench, std::polar(kTargetField, 0.4), kFill, kFlat, 300);
+
+  for (PulsePlan& plan : plans) plan.addr = bench.place_descriptor(plan.desc);
+  set_shadows(bench, *stall);
+  bench.reset();
+  bench.write_pd_table(inverse_table(gain_one));
+  bench.run(kPdDepth + 8);
+
+  bench.trigger(*stall);
+  bench.wait_end(*stall);
+
+  // One table beat answered SLVERR: GAIN entry 250, in fill; the prefetch reads it about 16
+  // samples ahead of its tick.
+  const uint64_t bad_read = rd_err->desc.gain_base + 8ull * 250;
+  bench.mem.add_read_error(bad_read, bad_read + 8);
+  set_shadows(bench, *rd_err);
+  bench.trigger(*rd_err);
+  bench.wait_end(*rd_err);
+  bench.mem.clear_faults();
+  bench.run(kRingDownCycles);
+
+  // One capture word's burst answered SLVERR: v of sample 450, in flattop.
+  const uint64_t bad_write = wr_err->desc.vcap_base + 8ull * 450;
+  bench.mem.add_write_error(bad_write, bad_write + 8);
+  set_shadows(bench, *wr_err);
+  bench.trigger(*wr_err);
+  bench.wait_end(*wr_err);
+  bench.mem.clear_faults();
+  bench.run(kRingDownCycles);
+
+  set_shadows(bench, *trip);
+  bench.arm_clear(*trip);
+  bench.trigger(*trip);
+  bench.wait_end(*trip);
+  const uint64_t stop = bench.cycle + 20ull * kDiv;
+  while (bench.clear_armed) {
+    if (bench.cycle >= stop) throw std::runtime_error("the interlock clear did not finish");
+    bench.step();
+  }
+  if (bench.il_model.outputs().trip) bench.error("f4_trip: the interlock model still trips after the clear");
+  bench.run(kRingDownCycles);
+
+  set_shadows(bench, *after);
+  bench.trigger(*after);
+  bench.wait_end(*after);
+
+  set_shadows(bench, *quench);
+  bench.trigger(*quench);
+  bench.wait_end(*quench);
+
+  Tally tally;
+  tally.pulses = 6;
+  tally.boundaries = 6;
+  tally.irqs = 6;
+  tally.lsq_records = 6;
+  tally.de_records = 2;
+  tally.trip_count = 2;
+  return tally;
+}
+
+const char* expect_name(Expect expect) {
+  switch (expect) {
+    case Expect::Done: return "done";
+    case Expect::FieldTrip: return "field trip";
+    case Expect::QuenchTrip: return "quench trip";
+    case Expect::RdErr: return "RRESP abort";
+    case Expect::WrErr: return "BRESP abort";
+  }
+  return "?";
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
   auto ctx = kudu_bench::open_context(argc, argv);
   const uint32_t seed = kudu_bench::seed_plusarg(ctx.get());
+  const char* scenario_arg = ctx->commandArgsPlusMatch("scenario=");
+  const std::string scenario =
+      (scenario_arg && *scenario_arg) ? std::string(scenario_arg).substr(std::string("+scenario=").size()) : "chain";
+  const bool faults = scenario == "faults";
+  const std::string run_name = faults ? "system_bench_faults" : "system_bench";
 
   Bench bench(ctx.get(), seed);
   std::deque<PulsePlan> plans;
+  Tally want;
   bool finished = false;
   try {
-    // Probes: gains 0.55 to 1.0 (a probe stays below full scale at the flattop field), any phase,
-    // offsets up to 1 % of full scale.
-    std::uniform_real_distribution<double> gain(0.55, 1.0);
-    std::uniform_real_distribution<double> angle(-3.1, 3.1);
-    std::uniform_real_distribution<double> offset(-0.01, 0.01);
-    for (int c = 0; c < kNumCh; ++c) {
-      const cplx probe_gain = std::polar(gain(bench.rng), angle(bench.rng));
-      bench.probes[c].gain_re = clamp_bits(std::ldexp(probe_gain.real(), kProbeFrac), 20);
-      bench.probes[c].gain_im = clamp_bits(std::ldexp(probe_gain.imag(), kProbeFrac), 20);
-      bench.probes[c].off_re = q_data(offset(bench.rng));
-      bench.probes[c].off_im = q_data(offset(bench.rng));
-    }
-    const kudu_vsum::Set all = calibration(bench.probes, 0xFF);
-    const kudu_vsum::Set seven = calibration(bench.probes, 0xFF & ~(1u << 5));
-    const double gain_one = kSalehAlphaA;  // the klystron's small-signal gain
-    const double gain_two = 1.9;
-
-    kudu_il::Cfg nominal;
-    nominal.field_en = true;
-    nominal.field_lim_sq = limit_sq(0.97);
-    nominal.field_count = 3;
-    nominal.drive_en = true;
-    nominal.drive_lim_sq = limit_sq(0.9);
-    nominal.drive_count = 2;
-    nominal.decay_en = true;
-    nominal.decay_ratio = 256901;  // 0.98; the free decay is exp(-2 omega_half T) = 0.9973 per sample
-    nominal.decay_count = 4;
-    nominal.fall_en = true;
-    nominal.fall_ratio = 131072;   // 0.5
-    nominal.fall_drive_sq = limit_sq(0.05);
-    nominal.fall_count = 4;
-    nominal.ratio_min_sq = 4000ull * 4000ull;  // ratio checks above 4,000 LSB (the chain's noise)
-    nominal.clear_quiet = 2 * kDiv;
-    kudu_il::Cfg field_low = nominal;
-    field_low.field_lim_sq = limit_sq(0.5);  // the deliberate trip: a field limit set low
-
-    const uint32_t fill = 400, flat = 100, decay = 2000;
-    auto plan_of = [&](const std::string& name, double detune_hz, double chain_gain, const kudu_vsum::Set& set) {
-      plans.emplace_back();
-      PulsePlan& plan = plans.back();
-      plan.name = name;
-      plan.cavity_dw = e_fmt(kTwoPi * detune_hz * kT);
-      plan.chain_gain = chain_gain;
-      plan.vsum_set = set;
-      return &plan;
-    };
-    // The first clean decay sample: v_k on the monitor draws on the cavity outputs k, k-1 and
-    // k-2 (kudu_vsum's detectors, then kudu_llrf's: one sample more than a single detector,
-    // kudu_detune_est specification 11.1), so v_k = E v_(k-1) holds from decay sample j = 3 on
-    // and v_k = E^2 v_(k-2) from j = 4. kudu_detune_est fits from j = L + 2; kudu_lsq's clean
-    // rows start at j = 3.
-    const uint32_t clean_row = fill + flat + 3;
-    PulsePlan* cut = plan_of("p0_reset", 150.0, gain_one, all);
-    cut->lsq = {true, kudu_lsq::kRangeDecay, 1, 11, 0, 0};
-    cut->de_cfg = {uint64_t{1} << 26, 4, 0, true};
-    cut->il = nominal;
-    bench.make_pulse(*cut, std::polar(kTargetField, 0.4), fill, flat, 40);
-    PulsePlan* first = plan_of("p1", 150.0, gain_one, all);
-    first->lsq = {true, kudu_lsq::kRangeWindow, 1, 11, clean_row, kLsqRows};
-    first->de_cfg = {uint64_t{1} << 26, 4, 0, true};
-    first->il = nominal;
-    bench.make_pulse(*first, std::polar(kTargetField, 0.4), fill, flat, decay);
-    PulsePlan* second = plan_of("p2", -250.0, gain_two, seven);
-    second->lsq = {true, kudu_lsq::kRangeDecay, 1, 11, 0, 0};
-    second->de_cfg = {uint64_t{1} << 26, 3, 0, false};
-    second->il = nominal;
-    bench.make_pulse(*second, std::polar(kTargetField, -0.9), fill, flat, decay);
-    PulsePlan* third = plan_of("p3_trip", -250.0, gain_two, all);
-    third->lsq = {true, kudu_lsq::kRangeWindow, 1, 8, 1, 180};  // closes before the trip
-    third->de_cfg = {uint64_t{1} << 26, 4, 0, true};
-    third->il = field_low;
-    third->expect_trip = true;
-    bench.make_pulse(*third, std::polar(kTargetField, 1.2), fill, flat, 300);
-
-    // A pulse from its own descriptor, cut by rst_ni in its fill; then one descriptor address
-    // for the rest: the first version placed, the later ones rewritten by the host with the tag
-    // protocol while the pulse before runs.
-    cut->addr = bench.place_descriptor(cut->desc);
-    const uint64_t desc_addr = bench.place_descriptor(first->desc);
-    first->addr = second->addr = third->addr = desc_addr;
-    bench.vsum_shadow = first->vsum_set;
-    bench.lsq_shadow = first->lsq;
-    bench.de_shadow = first->de_cfg;
-    bench.il_shadow = first->il;
-    bench.reset();
-
-    // The predistorter's table goes in before a pulse and swaps in at its boundary; after the
-    // reset the block passes the drive through until a table swaps in again.
-    bench.write_pd_table(inverse_table(gain_one));
-    bench.run(kPdDepth + 8);
-    bench.trigger(*cut);
-    bench.run_to_index(30);
-    bench.run(kDiv / 3);
-    bench.reset_in_operation(*cut);
-    bench.write_pd_table(inverse_table(gain_one));
-    bench.run(kPdDepth + 8);
-
-    bench.trigger(*first);
-    bool rewritten = false;
-    bench.wait_end(*first, [&] {
-      if (!rewritten && bench.model_index >= static_cast<int>(fill + 30)) {
-        rewritten = true;
-        bench.host.start_rewrite(desc_addr, second->desc, 16, bench.cycle);
-        bench.vsum_shadow = second->vsum_set;  // channel 5 off from the next pulse on
-        bench.lsq_shadow = second->lsq;
-        bench.de_shadow = second->de_cfg;
-        bench.il_shadow = second->il;
-        bench.write_pd_table(inverse_table(gain_two));  // into the shadow bank, swapped at the next boundary
-      }
-    });
-
-    bench.trigger(*second);
-    bool ignored = false;
-    rewritten = false;
-    bench.wait_end(*second, [&] {
-      if (!ignored && bench.model_index >= static_cast<int>(fill + 20)) {
-        ignored = true;
-        bench.ignored_trigger(*second);
-      }
-      if (!rewritten && bench.model_index >= static_cast<int>(fill + 50)) {
-        rewritten = true;
-        bench.host.start_rewrite(desc_addr, third->desc, 16, bench.cycle);
-        bench.vsum_shadow = third->vsum_set;
-        bench.lsq_shadow = third->lsq;
-        bench.de_shadow = third->de_cfg;
-        bench.il_shadow = third->il;
-      }
-    });
-
-    bench.trigger(*third);
-    bench.wait_end(*third);
+    if (scenario != "chain" && !faults) throw std::runtime_error("unknown scenario " + scenario);
+    want = faults ? run_faults(bench, plans) : run_chain(bench, plans);
     finished = true;
   } catch (const std::exception& failure) {
     std::printf("ERROR run stopped: %s\n", failure.what());
@@ -1425,7 +1872,7 @@ int main(int argc, char** argv) {
   for (const std::string& violation : bench.mem.violations()) std::printf("ERROR AXI: %s\n", violation.c_str());
   if (bench.mem.violation_count() > 0) bench.error("AXI protocol violations");
   if (!bench.vsum_q.empty() || !bench.dac_q.empty() || !bench.mon_q.empty() || !bench.est_q.empty() ||
-      !bench.rec_q.empty()) {
+      !bench.rec_q.empty() || !bench.pending_ticks.empty()) {
     bench.error("model samples still waiting for the RTL at the end of the run");
   }
 
@@ -1438,41 +1885,102 @@ int main(int argc, char** argv) {
       bench.error(plan.name + ": never ended");
       continue;
     }
-    std::printf("pulse %-8s tag 0x%08x status flags 0x%05x abort_index %u (model chain %d) ignored %d\n",
+    std::printf("pulse %-14s tag 0x%08x status flags 0x%05x abort_index %u (model chain %d) ignored %d: %s\n",
                 plan.name.c_str(), plan.desc.tag, plan.rtl_flags, plan.rtl_abort_index, plan.predicted_index,
-                plan.ignored_trigs);
-    if (!plan.expect_trip) {
+                plan.ignored_trigs, expect_name(plan.expect));
+    if (plan.expect == Expect::Done) {
       judge_lsq(bench, plan);
       judge_de(bench, plan);
+      if (plan.stall_cycles > 0) {
+        const StallFigure figure = stall_figure(bench, plan);
+        // The stall must take the FIFO to within a sample of empty, or it did not test its depth.
+        if (figure.entry < 0 || figure.slack >= kDiv) bench.error(plan.name + ": the read stall did not drain the FIFO");
+        std::printf("MEASURED %s_read_stall_cycles=%llu (%llu sample periods from the cycle after the tick of k %d) "
+                    "%s_stall_min_slack_cycles=%lld (table entry %d landed that long before its tick)\n",
+                    plan.name.c_str(), static_cast<unsigned long long>(plan.stall_cycles),
+                    static_cast<unsigned long long>(plan.stall_cycles / kDiv), plan.stall_at, plan.name.c_str(),
+                    static_cast<long long>(figure.slack), figure.entry);
+      }
       continue;
     }
-    judge_lsq(bench, plan);
+    if (plan.lsq_cut) {
+      check_lsq_cut(bench, plan);
+    } else {
+      judge_lsq(bench, plan);
+    }
     if (plan.have_de_record) bench.error(plan.name + ": kudu_detune_est solved an aborted pulse");
-    if (!plan.predicted_abort || !plan.rtl_trip_seen) {
-      bench.error(plan.name + ": no interlock trip");
+    if (!plan.predicted_abort) {
+      bench.error(plan.name + ": the model chain predicted no abort");
       continue;
     }
-    if (plan.model_cause != kudu_il::kCauseField) bench.error(plan.name + ": the trip's cause is not the field limit");
-    if ((plan.rtl_flags & (kFlagAborted | kFlagInterlock)) != (kFlagAborted | kFlagInterlock)) {
-      bench.error(plan.name + ": kudu_llrf did not abort with its interlock flag");
+    if ((plan.rtl_flags & plan.abort_flags) != plan.abort_flags) {
+      bench.error(plan.name + ": kudu_llrf did not abort with the cause's flag");
     }
     if (static_cast<int>(plan.rtl_abort_index) != plan.predicted_index) {
       bench.error(plan.name + ": abort_index " + std::to_string(plan.rtl_abort_index) + ", the model chain predicts " +
                   std::to_string(plan.predicted_index));
     }
+    // In decay the drive is zero already; an abort there shows at the monitor and the captures.
+    const bool drive_on = plan.predicted_index < static_cast<int>(plan.desc.n_tab());
+    if (drive_on && (!plan.rtl_zero_seen || plan.rtl_zero_cycle != plan.predicted_zero_cycle)) {
+      bench.error(plan.name + ": the DAC pins did not go to zero at the predicted cycle");
+    }
+    const bool trip_kind = plan.expect == Expect::FieldTrip || plan.expect == Expect::QuenchTrip;
+    if (!trip_kind) {
+      const uint32_t want_flag = plan.expect == Expect::RdErr ? kFlagRdErr : kFlagWrErr;
+      if (!plan.bus_event_seen || plan.abort_flags != (kFlagAborted | want_flag)) {
+        bench.error(plan.name + ": not aborted by the planted error response");
+        continue;
+      }
+      std::printf("MEASURED %s_abort_index=%u (model chain %d, from the %s handshake at cycle %llu) "
+                  "%s_handshake_to_zero_cycles=%lld\n",
+                  plan.name.c_str(), plan.rtl_abort_index, plan.predicted_index,
+                  plan.expect == Expect::RdErr ? "R" : "B", static_cast<unsigned long long>(plan.bus_event_cycle),
+                  plan.name.c_str(),
+                  static_cast<long long>(plan.rtl_zero_cycle) - static_cast<long long>(plan.bus_event_cycle));
+      continue;
+    }
+    if (!plan.rtl_trip_seen || plan.abort_flags != (kFlagAborted | kFlagInterlock)) {
+      bench.error(plan.name + ": no interlock trip");
+      continue;
+    }
+    const int want_cause = plan.expect == Expect::FieldTrip ? kudu_il::kCauseField : kudu_il::kCauseDecay;
+    if (plan.model_cause != want_cause) bench.error(plan.name + ": the trip's cause is not the one planted");
     if (plan.rtl_trip_cycle != plan.predicted_pin_cycle) bench.error(plan.name + ": trip off the model's cycle");
     if (plan.rtl_offending_c0 != plan.model_offending_c0) {
       bench.error(plan.name + ": the offending monitor sample came off the model's cycle");
     }
-    if (!plan.rtl_zero_seen || plan.rtl_zero_cycle != plan.predicted_zero_cycle) {
-      bench.error(plan.name + ": the DAC pins did not go to zero at the predicted cycle");
-    }
-    mon_to_zero = static_cast<long>(plan.rtl_zero_cycle - plan.rtl_offending_c0);
+    mon_to_zero = drive_on ? static_cast<long>(plan.rtl_zero_cycle - plan.rtl_offending_c0) : -1;
     trip_index = static_cast<int>(plan.model_trip_index);
     abort_index = static_cast<int>(plan.rtl_abort_index);
     predicted_index = plan.predicted_index;
+    if (faults) {
+      const std::string to_zero = drive_on ? std::to_string(mon_to_zero) : "none (in decay the drive is zero already)";
+      std::printf("MEASURED %s_trip_index=%d cause=%d abort_index=%d (model chain %d) %s_mon_to_zero_cycles=%s\n",
+                  plan.name.c_str(), trip_index, plan.model_cause, abort_index, predicted_index, plan.name.c_str(),
+                  to_zero.c_str());
+    }
+    if (plan.clear_after_trip) {
+      // The early clear (before the quiet time) must not release; the held one releases at the
+      // first gone cycle, as the model says, and the RTL follows it cycle for cycle (il_cycle).
+      const uint64_t release = plan.model_release_cycle;
+      if (release == 0) {
+        bench.error(plan.name + ": the interlock was never released by clear_i");
+      } else if (release < plan.model_trip_cycle + kClearHoldFrom) {
+        bench.error(plan.name + ": the release came before clear_i was held: the early clear released it");
+      } else {
+        std::printf("MEASURED %s_release_after_trip_cycles=%llu (clear_i for %llu cycles at trip + %llu, held from "
+                    "trip + %llu; quiet time %d)\n",
+                    plan.name.c_str(), static_cast<unsigned long long>(release - plan.model_trip_cycle),
+                    static_cast<unsigned long long>(kClearEarlyLen), static_cast<unsigned long long>(kClearEarlyAt),
+                    static_cast<unsigned long long>(kClearHoldFrom), 2 * kDiv);
+      }
+    }
   }
-  if (plans.size() != 4 || !plans.back().expect_trip) bench.error("the run does not end with the trip pulse");
+  if (plans.size() != want.pulses) bench.error("the run did not plan every pulse");
+  if (!faults && (plans.empty() || plans.back().expect != Expect::FieldTrip)) {
+    bench.error("the run does not end with the trip pulse");
+  }
 
   if (bench.strobe_to_dac_max < 0 || bench.strobe_to_if_max < 0 || bench.pd_lat_max < 0) bench.error("no latency measured");
   if (bench.strobe_to_dac_min != bench.strobe_to_dac_max || bench.strobe_to_dac_max > kMaxStrobeToDac ||
@@ -1487,20 +1995,38 @@ int main(int argc, char** argv) {
   if (bench.pd_lat_min != kudu_pd::kLatency || bench.pd_lat_max != kudu_pd::kLatency) {
     bench.error("DAC update to kudu_predistort output not 12 cycles");
   }
-  if (bench.boundaries != 4) bench.error("boundary strobes: " + std::to_string(bench.boundaries) + ", expected 4");
-  if (bench.irqs != 3) bench.error("interrupts: " + std::to_string(bench.irqs) + ", expected 3");
-  if (bench.lsq_records != 3) bench.error("kudu_lsq records: " + std::to_string(bench.lsq_records) + ", expected 3");
-  if (bench.de_records != 2) bench.error("kudu_detune_est records: " + std::to_string(bench.de_records) + ", expected 2");
+  if (bench.boundaries != want.boundaries) {
+    bench.error("boundary strobes: " + std::to_string(bench.boundaries) + ", expected " + std::to_string(want.boundaries));
+  }
+  if (bench.irqs != want.irqs) {
+    bench.error("interrupts: " + std::to_string(bench.irqs) + ", expected " + std::to_string(want.irqs));
+  }
+  if (bench.lsq_records != want.lsq_records) {
+    bench.error("kudu_lsq records: " + std::to_string(bench.lsq_records) + ", expected " +
+                std::to_string(want.lsq_records));
+  }
+  if (bench.de_records != want.de_records) {
+    bench.error("kudu_detune_est records: " + std::to_string(bench.de_records) + ", expected " +
+                std::to_string(want.de_records));
+  }
   if (bench.de_model.drop_count() != 0 || bench.de_model.lost_count() != 0 || bench.top->de_drop_count_o != 0 ||
       bench.top->de_lost_count_o != 0) {
     bench.error("kudu_detune_est dropped or lost something");
   }
-  if (bench.top->il_trip_count_o != 1) bench.error("kudu_interlock trip count not 1");
+  if (static_cast<long>(bench.top->il_trip_count_o) != want.trip_count) {
+    bench.error("kudu_interlock trip count not " + std::to_string(want.trip_count));
+  }
   if (!finished) bench.error("the run did not finish");
 
-  std::printf("MEASURED system_pulses=%zu (1 cut by a reset in operation, 2 ran to the end, the last aborted by the "
-              "interlock; one descriptor address for the last three, 2 host rewrites mid-pulse, 1 ignored trigger)\n",
-              plans.size());
+  if (faults) {
+    std::printf("MEASURED system_faults_pulses=%zu (a 16-sample read stall ridden out, an RRESP abort, a BRESP abort, a "
+                "field trip released by clear_i, a pulse after the release, a quench trip; one descriptor each)\n",
+                plans.size());
+  } else {
+    std::printf("MEASURED system_pulses=%zu (1 cut by a reset in operation, 2 ran to the end, the last aborted by the "
+                "interlock; one descriptor address for the last three, 2 host rewrites mid-pulse, 1 ignored trigger)\n",
+                plans.size());
+  }
   std::printf("MEASURED system_compared probe_ticks=%ld vsum_samples=%ld llrf_dac_updates=%ld llrf_pin_cycles=%ld "
               "llrf_monitor_samples=%ld predistort_samples=%ld predistort_cycles=%ld interlock_samples=%ld "
               "interlock_cycles=%ld lsq_cycles=%ld lsq_records=%ld detune_est_samples=%ld detune_est_records=%ld "
@@ -1512,16 +2038,18 @@ int main(int argc, char** argv) {
               bench.strobe_to_dac_max, kMaxStrobeToDac, kAdcDelay);
   std::printf("MEASURED vsum_strobe_to_if_cycles=%d dac_to_predistort_cycles=%d\n", bench.strobe_to_if_max,
               bench.pd_lat_max);
-  std::printf("MEASURED interlock_trip_index=%d abort_index=%d (model chain %d) interlock_mon_to_zero_cycles=%ld\n",
-              trip_index, abort_index, predicted_index, mon_to_zero);
+  if (!faults) {
+    std::printf("MEASURED interlock_trip_index=%d abort_index=%d (model chain %d) interlock_mon_to_zero_cycles=%ld\n",
+                trip_index, abort_index, predicted_index, mon_to_zero);
+  }
   const int errors = bench.errors;
   const bool real = finished && bench.vsum_checked > 4000 && bench.dac_checked > 4000 && bench.mon_checked > 4000 &&
-                    bench.pd_checked > 4000 && bench.de_checked > 4000 && bench.lsq_records == 3;
+                    bench.pd_checked > 4000 && bench.de_checked > 4000 && bench.lsq_records == want.lsq_records;
   const bool pass = errors == 0 && real && !ctx->gotError();
-  std::printf("RESULT %s system_bench: errors=%d pulses=%zu vsum=%ld dac=%ld monitor=%ld predistort=%ld "
+  std::printf("RESULT %s %s: errors=%d pulses=%zu vsum=%ld dac=%ld monitor=%ld predistort=%ld "
               "interlock_samples=%ld lsq_records=%ld detune_est_samples=%ld cycles=%llu\n",
-              pass ? "PASS" : "FAIL", errors, plans.size(), bench.vsum_checked, bench.dac_checked, bench.mon_checked,
-              bench.pd_checked, bench.il_samples, bench.lsq_records, bench.de_checked,
+              pass ? "PASS" : "FAIL", run_name.c_str(), errors, plans.size(), bench.vsum_checked, bench.dac_checked,
+              bench.mon_checked, bench.pd_checked, bench.il_samples, bench.lsq_records, bench.de_checked,
               static_cast<unsigned long long>(bench.cycle));
   bench.top->final();
   kudu_cov::write();

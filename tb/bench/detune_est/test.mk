@@ -13,3 +13,7 @@ $(BUILD)/v/bench_detune_est_bin/V$(bench_detune_est_bin_TOP): tb/bench/llrf_benc
 RUNS += bench_detune_est
 bench_detune_est_DEPS = $(BIN_bench_detune_est_bin)
 bench_detune_est_CMD = $(BIN_bench_detune_est_bin) $(VRUN_ARGS) +verilator+seed+73 +seed=73
+# The same bench on a second fixed seed (memory latency, backpressure and the bench's draws).
+RUNS += bench_detune_est_seed2
+bench_detune_est_seed2_DEPS = $(BIN_bench_detune_est_bin)
+bench_detune_est_seed2_CMD = $(BIN_bench_detune_est_bin) $(VRUN_ARGS) +verilator+seed+229 +seed=229

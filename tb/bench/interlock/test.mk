@@ -12,3 +12,7 @@ $(BUILD)/v/bench_interlock_bin/V$(bench_interlock_bin_TOP): tb/bench/llrf_bench.
 RUNS += bench_interlock
 bench_interlock_DEPS = $(BIN_bench_interlock_bin)
 bench_interlock_CMD = $(BIN_bench_interlock_bin) $(VRUN_ARGS) +verilator+seed+67 +seed=67
+# The same bench on a second fixed seed (memory latency, backpressure and the bench's draws).
+RUNS += bench_interlock_seed2
+bench_interlock_seed2_DEPS = $(BIN_bench_interlock_bin)
+bench_interlock_seed2_CMD = $(BIN_bench_interlock_bin) $(VRUN_ARGS) +verilator+seed+233 +seed=233

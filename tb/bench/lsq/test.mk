@@ -13,3 +13,8 @@ RUNS += bench_lsq
 bench_lsq_DEPS = $(BIN_bench_lsq_bin) tb/bench/lsq/lsq_solve.py
 bench_lsq_CMD = $(BIN_bench_lsq_bin) $(VRUN_ARGS) +verilator+seed+91 +seed=91 +out=$(BUILD)/bench_lsq.rec && \
   python3 tb/bench/lsq/lsq_solve.py $(BUILD)/bench_lsq.rec
+# The same bench on a second fixed seed (memory latency, backpressure and the bench's draws).
+RUNS += bench_lsq_seed2
+bench_lsq_seed2_DEPS = $(BIN_bench_lsq_bin) tb/bench/lsq/lsq_solve.py
+bench_lsq_seed2_CMD = $(BIN_bench_lsq_bin) $(VRUN_ARGS) +verilator+seed+227 +seed=227 +out=$(BUILD)/bench_lsq_seed2.rec && \
+  python3 tb/bench/lsq/lsq_solve.py $(BUILD)/bench_lsq_seed2.rec

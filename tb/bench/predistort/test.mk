@@ -12,3 +12,7 @@ $(BUILD)/v/bench_predistort_top/V$(bench_predistort_top_TOP): tb/bench/llrf_benc
 RUNS += bench_predistort
 bench_predistort_DEPS = $(BIN_bench_predistort_top)
 bench_predistort_CMD = $(BIN_bench_predistort_top) $(VRUN_ARGS) +verilator+seed+61 +seed=61
+# The same bench on a second fixed seed (memory latency, backpressure and the bench's draws).
+RUNS += bench_predistort_seed2
+bench_predistort_seed2_DEPS = $(BIN_bench_predistort_top)
+bench_predistort_seed2_CMD = $(BIN_bench_predistort_top) $(VRUN_ARGS) +verilator+seed+223 +seed=223

@@ -11,3 +11,7 @@ $(BUILD)/v/bench_vsum_bin/V$(bench_vsum_bin_TOP): tb/bench/llrf_bench.h tb/bench
 RUNS += bench_vsum
 bench_vsum_DEPS = $(BIN_bench_vsum_bin)
 bench_vsum_CMD = $(BIN_bench_vsum_bin) $(VRUN_ARGS) +verilator+seed+61 +seed=61
+# The same bench on a second fixed seed (memory latency, backpressure and the bench's draws).
+RUNS += bench_vsum_seed2
+bench_vsum_seed2_DEPS = $(BIN_bench_vsum_bin)
+bench_vsum_seed2_CMD = $(BIN_bench_vsum_bin) $(VRUN_ARGS) +verilator+seed+211 +seed=211
