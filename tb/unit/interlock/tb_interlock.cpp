@@ -1,8 +1,8 @@
 // Unit test of kudu_interlock against kudu_il::Interlock, cycle for cycle: short resets
 // and a one-edge reset from random initial state, each cause, limits at and one below,
 // run lengths N-1 and N, clears while the condition holds and after it has gone,
-// restarts, close spacing, a settings swap at the boundary, short resets and reset in
-// operation, seeded random traffic.
+// restarts, close spacing, a settings swap at the boundary, reset in operation, the
+// saturation of the run counters, the quiet timer and the trip count, seeded random traffic.
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
@@ -24,6 +24,11 @@ using kudu_il::Outputs;
 
 constexpr uint32_t kMask18 = (1u << 18) - 1;
 constexpr long kWatchdogCycles = 3000000;
+// The saturation block idles through the whole 24-bit quiet timer once.
+constexpr long kSaturationWatchdogCycles = (1L << 24) + 2000000;
+constexpr uint32_t kRunMax = (1u << kudu_il::kCountW) - 1;
+constexpr uint32_t kQuietMax = (1u << kudu_il::kQuietW) - 1;
+constexpr uint32_t kTripCountMax = (1u << kudu_il::kTripCountW) - 1;
 
 int32_t sign18(uint32_t raw) {
   raw &= kMask18;
@@ -32,8 +37,8 @@ int32_t sign18(uint32_t raw) {
 
 class Bench {
  public:
-  Bench(VerilatedContext* ctx, kudu_unit::Checker& checker, uint64_t seed)
-      : dut_(new Vkudu_interlock_tb(ctx)), checker_(checker), watchdog_(checker, kWatchdogCycles), scramble_(seed) {
+  Bench(VerilatedContext* ctx, kudu_unit::Checker& checker, uint64_t seed, long watchdog_cycles = kWatchdogCycles)
+      : dut_(new Vkudu_interlock_tb(ctx)), checker_(checker), watchdog_(checker, watchdog_cycles), scramble_(seed) {
     dut_->clk_i = 0;
     dut_->rst_ni = 1;
     drive(Inputs{});
@@ -99,6 +104,7 @@ class Bench {
       have_last_valid_ = true;
     }
     const kudu_il::CompareTrace& trace = model_.last_compare();
+    if (trace.latch) ++latches_;
     if (trace.latch && !was_tripped) {
       // The trip output must rise now (visible in cycle now_) for the sample of that index.
       const long latency = now_ - valid_cycle_[trace.index & 0xffff];
@@ -148,6 +154,7 @@ class Bench {
   void set_cfg(const Cfg& cfg) { shadow_ = cfg; }
   const Cfg& shadow() const { return shadow_; }
   void set_index(uint32_t index) { next_index_ = index & 0xffff; }
+  uint32_t next_index() const { return next_index_; }
   void set_scramble(bool on) { scramble_data_ = on; }
 
   const Outputs model_out() const { return model_.outputs(); }
@@ -156,6 +163,12 @@ class Bench {
   long max_latency() const { return max_latency_; }
   long min_latency() const { return trips_seen_ ? min_latency_ : 0; }
   long trips_seen() const { return trips_seen_; }
+  // Trips latched by the model, re-trips in a release cycle included.
+  long latches() const { return latches_; }
+  // The outputs as the block shows them now (count and gone, for the saturation checks).
+  uint32_t dut_count() const { return dut_->trip_count_o; }
+  bool dut_gone() const { return dut_->gone_o != 0; }
+  bool dut_trip() const { return dut_->trip_o != 0; }
   bool last_valid_within(int cycles) const { return have_last_valid_ && now_ - last_valid_cycle_ <= cycles; }
 
  private:
@@ -165,9 +178,24 @@ class Bench {
     return in;
   }
 
+  // The packed form of a set, packed again only when the set changes: the
+  // long saturation runs would spend most of their time packing otherwise.
+  struct PackedCfg {
+    bool valid = false;
+    Cfg cfg;
+    uint32_t words[kudu_il::kCfgWords] = {};
+    const uint32_t* of(const Cfg& wanted) {
+      if (!valid || cfg != wanted) {
+        kudu_il::pack_cfg(wanted, words);
+        cfg = wanted;
+        valid = true;
+      }
+      return words;
+    }
+  };
+
   void drive(const Inputs& in) {
-    uint32_t words[kudu_il::kCfgWords];
-    kudu_il::pack_cfg(in.cfg, words);
+    const uint32_t* words = packed_shadow_.of(in.cfg);
     for (int word = 0; word < kudu_il::kCfgWords; ++word) dut_->cfg_i[word] = words[word];
     dut_->boundary_i = in.boundary;
     dut_->mon_valid_i = in.mon_valid;
@@ -181,20 +209,30 @@ class Bench {
     dut_->clear_i = in.clear;
   }
 
+  // The active set is compared as its 240 packed bits, the same test as field
+  // by field.
+  bool active_matches(const Cfg& want) {
+    const uint32_t* want_words = packed_active_.of(want);
+    for (int word = 0; word < kudu_il::kCfgWords; ++word) {
+      const int bits = std::min(32, kudu_il::kCfgBits - 32 * word);
+      const uint32_t mask = bits >= 32 ? ~0u : ((1u << bits) - 1);
+      if (((dut_->cfg_active_o[word] ^ want_words[word]) & mask) != 0) return false;
+    }
+    return true;
+  }
+
   void compare(const char* where) {
     const Outputs want = model_.outputs();
-    uint32_t words[kudu_il::kCfgWords];
-    for (int word = 0; word < kudu_il::kCfgWords; ++word) words[word] = dut_->cfg_active_o[word];
-    const Cfg got_active = kudu_il::unpack_cfg(words);
+    const bool active_same = active_matches(want.active);
     const bool same = (dut_->trip_o != 0) == want.trip && static_cast<int>(dut_->trip_cause_o) == want.cause &&
                       dut_->trip_index_o == want.index && dut_->trip_count_o == want.count &&
-                      (dut_->gone_o != 0) == want.gone && got_active == want.active;
+                      (dut_->gone_o != 0) == want.gone && active_same;
     checker_.expect(same,
                     "%s: outputs differ from the model (trip %u/%d cause %u/%d index %u/%u count %u/%u gone %u/%d "
                     "active %s; quiet %u)",
                     where, dut_->trip_o, want.trip, dut_->trip_cause_o, want.cause, dut_->trip_index_o, want.index,
                     dut_->trip_count_o, want.count, dut_->gone_o, want.gone,
-                    got_active == want.active ? "equal" : "differs", model_.quiet());
+                    active_same ? "equal" : "differs", model_.quiet());
   }
 
   std::unique_ptr<Vkudu_interlock_tb> dut_;
@@ -204,6 +242,8 @@ class Bench {
   std::mt19937_64 scramble_;
   bool scramble_data_ = true;
   Cfg shadow_;
+  PackedCfg packed_shadow_;
+  PackedCfg packed_active_;
   uint32_t next_index_ = 0;
   long now_ = 0;
   long valid_cycle_[65536] = {};
@@ -212,6 +252,7 @@ class Bench {
   long max_latency_ = 0;
   long min_latency_ = 1L << 40;
   long trips_seen_ = 0;
+  long latches_ = 0;
 };
 
 // A configuration with every cause off and long runs: each scenario turns on its own.
@@ -673,6 +714,249 @@ void case_reset(Bench& bench, kudu_unit::Checker& checker) {
   checker.expect(!bench.model_out().trip && bench.model_out().count == 0, "reset clears the trip and its count");
 }
 
+// The samples of one cause for the run-counter cases. Field and drive hit at a
+// fixed level and one LSB below it breaks the run. Decay and fall hit at every
+// sample whose |v| is one LSB below the previous one (a ratio near 1 - 2^-16
+// against a threshold of 1 - 2^-18), and a repeated |v| (ratio 1) breaks theirs.
+class RunStimulus {
+ public:
+  static constexpr int32_t kField = 70000;      // field limit, as an amplitude
+  static constexpr int32_t kDrive = 60000;      // drive limit
+  static constexpr int32_t kFallDrive = 50000;  // drive level of the fall cause
+  static constexpr int32_t kTop = 131071;       // start of the ratio causes' walk down
+
+  RunStimulus(Bench& bench, int cause) : bench_(bench), cause_(cause) {}
+
+  // The cause on with the largest run length, 255. With a holder, a second cause
+  // (drive for field, field for the others) is on with a run of 1, hit only by holder().
+  Cfg cfg(bool with_holder) const {
+    Cfg cfg = quiet_cfg();
+    cfg.ratio_min_sq = 0;
+    switch (cause_) {
+      case kudu_il::kCauseField:
+        cfg.field_en = true;
+        cfg.field_lim_sq = square(kField);
+        cfg.field_count = kRunMax;
+        cfg.drive_en = with_holder;
+        cfg.drive_lim_sq = square(kDrive);
+        break;
+      case kudu_il::kCauseDrive:
+        cfg.drive_en = true;
+        cfg.drive_lim_sq = square(kDrive);
+        cfg.drive_count = kRunMax;
+        cfg.field_en = with_holder;
+        cfg.field_lim_sq = square(kField);
+        break;
+      case kudu_il::kCauseDecay:
+        cfg.decay_en = true;
+        cfg.decay_ratio = (1u << kudu_il::kRatioW) - 1;
+        cfg.decay_count = kRunMax;
+        cfg.field_en = with_holder;
+        cfg.field_lim_sq = square(kTop);
+        break;
+      default:
+        cfg.fall_en = true;
+        cfg.fall_ratio = (1u << kudu_il::kRatioW) - 1;
+        cfg.fall_drive_sq = square(kFallDrive);
+        cfg.fall_count = kRunMax;
+        cfg.field_en = with_holder;
+        cfg.field_lim_sq = square(kTop);
+        break;
+    }
+    return cfg;
+  }
+
+  int holder_cause() const { return cause_ == kudu_il::kCauseField ? kudu_il::kCauseDrive : kudu_il::kCauseField; }
+
+  // A sample that hits the holder cause with a run of 1, so the block trips on it
+  // while the cause under test starts its run (field, drive) or its ratio walk.
+  void holder() {
+    amp_ = kTop;
+    if (cause_ == kudu_il::kCauseField || cause_ == kudu_il::kCauseDrive) {
+      send(kField, kDrive, 2);
+    } else {
+      send(kTop, cause_ == kudu_il::kCauseFall ? kFallDrive : 0, phase());
+    }
+  }
+
+  // A sample that does not hit: the first of a run for the ratio causes (no
+  // predecessor), or one that breaks a run.
+  void miss() {
+    switch (cause_) {
+      case kudu_il::kCauseField:
+        send(kField - 1, 0, 2);
+        break;
+      case kudu_il::kCauseDrive:
+        send(1000, kDrive - 1, 2);
+        break;
+      default:
+        send(amp_, cause_ == kudu_il::kCauseFall ? kFallDrive : 0, phase());
+        break;
+    }
+  }
+
+  void hit() {
+    switch (cause_) {
+      case kudu_il::kCauseField:
+        send(kField, 0, 2);
+        break;
+      case kudu_il::kCauseDrive:
+        send(1000, kDrive, 2);
+        break;
+      default:
+        --amp_;
+        send(amp_, cause_ == kudu_il::kCauseFall ? kFallDrive : 0, phase());
+        break;
+    }
+  }
+
+  // The index of the sample sent last.
+  uint32_t last_index() const { return last_index_; }
+
+ private:
+  static uint64_t square(int32_t amp) { return static_cast<uint64_t>(amp) * static_cast<uint64_t>(amp); }
+  int phase() const { return cause_ == kudu_il::kCauseDecay ? 3 : 2; }
+  void send(int32_t v_i, int32_t u_i, int phase) {
+    last_index_ = bench_.next_index();
+    bench_.sample(v_i, 0, u_i, 0, phase, kGap);
+  }
+
+  Bench& bench_;
+  int cause_;
+  int32_t amp_ = kTop;
+  uint32_t last_index_ = 0;
+};
+
+const char* cause_name(int cause) {
+  switch (cause) {
+    case kudu_il::kCauseField:
+      return "field";
+    case kudu_il::kCauseDrive:
+      return "drive";
+    case kudu_il::kCauseDecay:
+      return "decay";
+    default:
+      return "fall";
+  }
+}
+
+// Run counters at their limit, each cause: runs of 254 and 255 at the largest
+// run length, 255; then, with the block tripped by another cause, a run that
+// goes on past 255 hits. The counter saturates at 255 (specification 6.3), so
+// after a clear the very next hit fires again; a counter that wrapped to zero
+// at the 256th hit would need 254 more.
+void case_run_saturation(Bench& bench, kudu_unit::Checker& checker) {
+  const int causes[] = {kudu_il::kCauseField, kudu_il::kCauseDrive, kudu_il::kCauseDecay, kudu_il::kCauseFall};
+  for (int cause : causes) {
+    const std::string name = cause_name(cause);
+    const long fails_before = checker.fails();
+    RunStimulus stim(bench, cause);
+    begin(bench, checker, (name + " run of 254 at run length 255").c_str(), stim.cfg(false));
+    stim.miss();
+    for (uint32_t count = 0; count + 1 < kRunMax; ++count) stim.hit();
+    checker.expect(bench.model().run(cause) == kRunMax - 1, "%s: the run stands at 254", name.c_str());
+    stim.miss();
+    checker.expect(!bench.model_out().trip, "%s: a run of 254 does not trip at run length 255", name.c_str());
+    checker.set_context(name + " run of 255 at run length 255");
+    for (uint32_t count = 0; count < kRunMax; ++count) stim.hit();
+    checker.expect(bench.model_out().trip && bench.model_out().cause == cause &&
+                       bench.model_out().index == stim.last_index() && bench.model_out().count == 1,
+                   "%s: a run of 255 trips at its last sample, index %u", name.c_str(), stim.last_index());
+
+    begin(bench, checker, (name + " run past 255 while tripped").c_str(), stim.cfg(true));
+    stim.holder();
+    checker.expect(bench.model_out().trip && bench.model_out().cause == stim.holder_cause(),
+                   "%s: the holder cause trips first", name.c_str());
+    const int past = 300;
+    for (int count = 0; count < past; ++count) stim.hit();
+    checker.expect(bench.model().run(cause) == kRunMax, "%s: the run counter holds at 255 after %d more hits",
+                   name.c_str(), past);
+    checker.expect(bench.model_out().trip && bench.model_out().cause == stim.holder_cause() &&
+                       bench.model_out().gone,
+                   "%s: still held by the holder cause, whose condition has gone", name.c_str());
+    checker.set_context(name + " hit after a clear, run saturated");
+    bench.idle(2, true);
+    checker.expect(!bench.model_out().trip && !bench.dut_trip(), "%s: the clear releases", name.c_str());
+    stim.hit();
+    checker.expect(bench.model_out().trip && bench.model_out().cause == cause &&
+                       bench.model_out().index == stim.last_index() && bench.model_out().count == 2,
+                   "%s: the first hit after the clear trips at once, index %u", name.c_str(), stim.last_index());
+    std::printf("saturation, %s run counter: %ld failures\n", name.c_str(), checker.fails() - fails_before);
+  }
+}
+
+// The quiet timer at its maximum: tripped, no further hit, clear_quiet = 2^24 - 1.
+// Gone rises when the timer reaches 2^24 - 1 and holds there, because the timer
+// saturates (specification 5 and 8); one that wrapped would drop gone again.
+void case_quiet_saturation(Bench& bench, kudu_unit::Checker& checker) {
+  const long fails_before = checker.fails();
+  Cfg cfg = quiet_cfg();
+  cfg.field_en = true;
+  cfg.field_lim_sq = static_cast<uint64_t>(RunStimulus::kField) * RunStimulus::kField;
+  cfg.field_count = 1;
+  cfg.clear_quiet = kQuietMax;
+  begin(bench, checker, "quiet timer to its maximum", cfg);
+  bench.sample(RunStimulus::kField, 0, 0, 0, 2, kGap);
+  checker.expect(bench.model_out().trip, "the field sample trips");
+  bench.idle(static_cast<int>(kQuietMax - 1 - bench.model().quiet()));
+  checker.expect(bench.model().quiet() == kQuietMax - 1 && !bench.model_out().gone && !bench.dut_gone(),
+                 "not gone with the timer at 2^24 - 2");
+  bench.idle(1);
+  checker.expect(bench.model().quiet() == kQuietMax && bench.model_out().gone && bench.dut_gone(),
+                 "gone with the timer at 2^24 - 1");
+  checker.set_context("quiet timer held at its maximum");
+  const int held = 5000;
+  bench.idle(held);
+  checker.expect(bench.model().quiet() == kQuietMax && bench.model_out().gone && bench.dut_gone(),
+                 "gone still %d cycles after the timer reached its maximum", held);
+  bench.idle(1, true);
+  checker.expect(!bench.model_out().trip && !bench.dut_trip(), "a clear releases");
+  std::printf("saturation, quiet timer: %ld failures\n", checker.fails() - fails_before);
+}
+
+// The trip count at its maximum: with clear_i held high and clear_quiet 1,
+// samples two cycles apart that hit field and drive in turn each release the
+// trip latched on the other cause and re-trip at once, one trip per sample, the
+// cheapest trip and clear the specification allows (section 8). The count holds
+// at 65535 while trips go on latching (specification 3 and 5).
+void case_trip_count_saturation(Bench& bench, kudu_unit::Checker& checker) {
+  const long fails_before = checker.fails();
+  const long latches_before = bench.latches();
+  Cfg cfg = quiet_cfg();
+  cfg.field_en = true;
+  cfg.field_lim_sq = static_cast<uint64_t>(RunStimulus::kField) * RunStimulus::kField;
+  cfg.field_count = 1;
+  cfg.drive_en = true;
+  cfg.drive_lim_sq = static_cast<uint64_t>(RunStimulus::kDrive) * RunStimulus::kDrive;
+  cfg.drive_count = 1;
+  cfg.clear_quiet = 1;
+  begin(bench, checker, "trip count to its maximum", cfg);
+  bool field_turn = true;
+  auto next_sample = [&]() {
+    if (field_turn) {
+      bench.sample(RunStimulus::kField, 0, 0, 0, 2, 2, true);
+    } else {
+      bench.sample(1000, 0, RunStimulus::kDrive, 0, 2, 2, true);
+    }
+    field_turn = !field_turn;
+  };
+  while (bench.model_out().count < kTripCountMax - 1) next_sample();
+  checker.expect(bench.dut_count() == kTripCountMax - 1, "trip_count_o %u at 65534 trips", bench.dut_count());
+  while (bench.model_out().count < kTripCountMax) next_sample();
+  checker.expect(bench.dut_count() == kTripCountMax, "trip_count_o %u at 65535 trips", bench.dut_count());
+  checker.set_context("trip count held at its maximum");
+  const long latches_at_max = bench.latches();
+  const int more = 400;
+  for (int count = 0; count < more; ++count) next_sample();
+  bench.idle(kGap);
+  checker.expect(bench.latches() - latches_at_max >= more - 1, "%ld more trips latched after the maximum",
+                 bench.latches() - latches_at_max);
+  checker.expect(bench.model_out().count == kTripCountMax && bench.dut_count() == kTripCountMax,
+                 "trip_count_o %u holds at 65535 after more trips", bench.dut_count());
+  std::printf("saturation, trip count: %ld failures over %ld trips\n", checker.fails() - fails_before,
+              bench.latches() - latches_before);
+}
+
 // Seeded random traffic: random sets, samples, spacing, phases, clears, boundaries
 // (never within a sample's four cycles) and resets; every cycle against the model.
 void case_random(Bench& bench, kudu_unit::Checker& checker, uint64_t seed, long cycles) {
@@ -765,6 +1049,9 @@ int main(int argc, char** argv) {
     short_reset_blocks.push_back(std::make_unique<Bench>(ctx.get(), checker, seed + 1000 + index));
   }
 
+  // The saturation cases' block, with a watchdog sized for the whole quiet timer.
+  Bench saturation_bench(ctx.get(), checker, seed + 2000, kSaturationWatchdogCycles);
+
   // First: they need the blocks' power-up state (the main block's is untouched).
   case_short_resets(checker, ctx.get(), short_reset_blocks);
   case_one_edge_reset(bench, checker, ctx.get());
@@ -777,6 +1064,9 @@ int main(int argc, char** argv) {
   case_swap(bench, checker);
   case_reset(bench, checker);
   case_random(bench, checker, seed, 1500000);
+  case_run_saturation(saturation_bench, checker);
+  case_trip_count_saturation(saturation_bench, checker);
+  case_quiet_saturation(saturation_bench, checker);
 
   checker.set_context("end");
   checker.expect(bench.trips_seen() > 50, "random traffic tripped often enough (%ld trips)", bench.trips_seen());

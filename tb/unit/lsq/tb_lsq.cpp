@@ -2,7 +2,9 @@
 // cycle (done_o, record_o, active_o): random pulse streams at every range and
 // lag, full-scale full-length ranges, over 4,095 rows, windows, aborts, index
 // gaps, overruns, a swap with a sample in the boundary cycle, disabled pulses,
-// short resets from random state and in operation, reset in operation.
+// short resets from random state and in operation, reset in operation; every
+// output at its reset value at every moment of every reset, with every input
+// random while rst_ni is low.
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
@@ -32,6 +34,12 @@ constexpr int kOrder = LSQ_ORDER;
 constexpr int64_t kMax = (int64_t{1} << 17) - 1;
 constexpr int64_t kMin = -(int64_t{1} << 17);
 constexpr long kWatchdogCycles = 12000000;
+// The reset-value checks each short-reset shape makes, by moment: at the fall,
+// after each edge in reset, after the release.
+const std::map<kudu_unit::ShortReset, size_t> kMomentsPerShape = {{kudu_unit::ShortReset::kBeforeEdge, 3},
+                                                                  {kudu_unit::ShortReset::kWithEdge, 2},
+                                                                  {kudu_unit::ShortReset::kOneEdge, 3},
+                                                                  {kudu_unit::ShortReset::kNoEdge, 2}};
 
 // What the stimulus does in one cycle.
 struct Event {
@@ -40,9 +48,8 @@ struct Event {
   bool boundary = false;
   bool busy_set = false;  // busy_i changes to busy_level in this cycle
   bool busy_level = false;
-  bool reset = false;     // rst_ni low through this cycle's edge
-  // A short reset at this cycle's edge, or before it (kNoEdge). rst_ni low
-  // across exactly one edge is the plain reset above, for one cycle.
+  bool reset = false;     // rst_ni low across this cycle's edge (the kOneEdge shape)
+  // A short reset at this cycle's edge, or before it (kNoEdge).
   std::optional<kudu_unit::ShortReset> short_reset;
   bool shadow_set = false;
   Cfg shadow;             // cfg_i from this cycle on (until the next shadow_set)
@@ -93,7 +100,12 @@ std::string rec_diff(const Record& got, const Record& want) {
 class Harness {
  public:
   Harness(VerilatedContext* ctx, kudu_unit::Checker& checker, uint64_t seed)
-      : dut_(new Vkudu_lsq(ctx)), checker_(checker), watchdog_(checker, kWatchdogCycles), rng_(seed), model_(kOrder) {
+      : dut_(new Vkudu_lsq(ctx)),
+        checker_(checker),
+        watchdog_(checker, kWatchdogCycles),
+        rng_(seed),
+        reset_noise_(seed ^ 0x5eed5eedULL),
+        model_(kOrder) {
     dut_->clk_i = 0;
     dut_->rst_ni = 1;
     dut_->boundary_i = 0;
@@ -213,10 +225,24 @@ class Harness {
   long rows_total = 0;
   int ranges_seen = 0;  // bit per range_sel echoed in a record with rows
 
+  // Reset-value checks by moment: how many were made and how many found an
+  // output away from its reset value.
+  struct ResetTally {
+    long checks = 0;
+    long wrong = 0;
+  };
+  std::map<std::string, ResetTally> reset_tally;
+  void print_reset_tally(const char* label) const {
+    for (const auto& [when, tally] : reset_tally) {
+      std::printf("reset values, %s, %s: %ld checked, %ld wrong\n", label, when.c_str(), tally.checks, tally.wrong);
+    }
+  }
+
  private:
   void step(const Event* event) {
     watchdog_.tick();
-    const std::optional<kudu_unit::ShortReset> shape = event ? event->short_reset : std::nullopt;
+    std::optional<kudu_unit::ShortReset> shape = event ? event->short_reset : std::nullopt;
+    if (event && event->reset) shape = kudu_unit::ShortReset::kOneEdge;
     if (shape == kudu_unit::ShortReset::kNoEdge) {
       // Between the last edge and this cycle's: the pulse meets no edge.
       short_reset(*shape);
@@ -225,7 +251,6 @@ class Harness {
     }
     if (event && event->shadow_set) shadow_ = event->shadow;
     if (event && event->busy_set) busy_ = event->busy_level;
-    const bool in_reset = event && event->reset;
     kudu_lsq::CycleIn in;
     in.shadow = shadow_;
     in.boundary = event && event->boundary;
@@ -249,25 +274,14 @@ class Harness {
     dut_->mon_first_i = s.valid ? s.first : chance(0.5);
     dut_->mon_last_i = s.valid ? s.last : chance(0.5);
 
-    if (in_reset) {
-      kudu_unit::assert_reset(dut_.get());
-      check_reset_outputs("in reset");
-      kudu_unit::clock_cycle(dut_.get());
-      model_.reset();
-      busy_ = false;
-      dut_->busy_i = 0;
-      kudu_unit::release_reset(dut_.get());
-      check_reset_outputs("after the release");
-      return;
-    }
     if (shape && *shape != kudu_unit::ShortReset::kNoEdge) {
       // At this cycle's edge, in place of its clock period: this cycle's
-      // inputs are evaluated first, then the reset shape runs.
+      // inputs are evaluated first, then the reset shape runs. The next
+      // cycle drives every input again before its edge.
       dut_->eval();
       short_reset(*shape);
       model_.reset();
       busy_ = false;
-      dut_->busy_i = 0;
       return;
     }
 
@@ -277,11 +291,18 @@ class Harness {
     kudu_unit::clock_cycle(dut_.get());
   }
 
-  // A short reset of one of the shapes of kudu_unit::short_reset, inside a
-  // cycle of the plan: step() has ticked the watchdog for it already. Every
-  // output must be zero at once and after the release.
+  // A reset of one of the shapes of kudu_unit::short_reset, inside a cycle of
+  // the plan: step() has ticked the watchdog for it already. Every output must
+  // hold its reset value at every check of the shape: when rst_ni falls, after
+  // each edge while it is low, and after the release. The reset is
+  // asynchronous and every output comes from a flop reset to zero, so no input
+  // is taken while rst_ni is low (specification 3 and 4.1): every input,
+  // strobes and levels included, takes new random values at the fall and after
+  // each check in reset, and the outputs and the run after the release must
+  // show none of them.
   void short_reset(kudu_unit::ShortReset shape) {
     using kudu_unit::ResetCheck;
+    drive_reset_noise();
     kudu_unit::short_reset(
         dut_.get(), shape, []() {},
         [&](ResetCheck check, const char* when) {
@@ -291,14 +312,41 @@ class Harness {
             when = "after a reset pulse between edges";
           }
           check_reset_outputs(when);
+          if (check != ResetCheck::kReleased) drive_reset_noise();
         });
   }
 
-  // Every output is reset to zero: no done, a zero record, the active set all zero.
+  // Every input at random, as the pins may be while rst_ni is low.
+  void drive_reset_noise() {
+    auto bits = [&](int width) { return reset_noise_() & ((uint64_t{1} << width) - 1); };
+    dut_->cfg_i = bits(40);
+    dut_->boundary_i = static_cast<uint8_t>(bits(1));
+    dut_->busy_i = static_cast<uint8_t>(bits(1));
+    dut_->mon_valid_i = static_cast<uint8_t>(bits(1));
+    dut_->mon_u_i_i = static_cast<uint32_t>(bits(18));
+    dut_->mon_u_q_i = static_cast<uint32_t>(bits(18));
+    dut_->mon_v_i_i = static_cast<uint32_t>(bits(18));
+    dut_->mon_v_q_i = static_cast<uint32_t>(bits(18));
+    dut_->mon_index_i = static_cast<uint32_t>(bits(16));
+    dut_->mon_phase_i = static_cast<uint8_t>(bits(2));
+    dut_->mon_first_i = static_cast<uint8_t>(bits(1));
+    dut_->mon_last_i = static_cast<uint8_t>(bits(1));
+  }
+
+  // The reset values of specification 3 and 4.1: done_o low, record_o and
+  // active_o all zero.
   void check_reset_outputs(const char* when) {
-    bool zero = dut_->done_o == 0 && dut_->active_o == 0;
-    for (int word = 0; word < kudu_lsq::kRecordWords; ++word) zero = zero && dut_->record_o[word] == 0;
-    checker_.expect(zero, "outputs not zero %s", when);
+    bool record_zero = true;
+    for (int word = 0; word < kudu_lsq::kRecordWords; ++word) record_zero = record_zero && dut_->record_o[word] == 0;
+    const bool done_zero = dut_->done_o == 0;
+    const bool active_zero = dut_->active_o == 0;
+    checker_.expect(done_zero, "done_o high, not its reset value, %s", when);
+    checker_.expect(active_zero, "active_o 0x%010llx, not its reset value 0, %s",
+                    static_cast<unsigned long long>(dut_->active_o), when);
+    checker_.expect(record_zero, "record_o not all zero, its reset value, %s", when);
+    ResetTally& tally = reset_tally[when];
+    ++tally.checks;
+    if (!(done_zero && active_zero && record_zero)) ++tally.wrong;
   }
 
   void compare(const kudu_lsq::CycleOut& want) {
@@ -336,6 +384,7 @@ class Harness {
   kudu_unit::Checker& checker_;
   kudu_unit::Watchdog watchdog_;
   std::mt19937_64 rng_;
+  std::mt19937_64 reset_noise_;  // the inputs in reset, apart from the plan's stream
   kudu_lsq::Model model_;
   std::map<long, Event> plan_;
   Cfg shadow_;
@@ -347,8 +396,10 @@ class Harness {
 // own, so each starts from random state, and then in operation on that block,
 // at offsets from a pulse's latest sample that span its row in the datapath:
 // a record being formed (the pulse open, no last mark), and a close waiting for
-// its row, up to and past its done cycle (the last sample marked last). After
-// each reset no RTL assertion may fire, every output is zero, and the next
+// its row, up to and past its done cycle (the last sample marked last). In
+// each reset every output holds its reset value at every check of the shape,
+// the one-edge shape's after its edge with rst_ni still low included, while
+// every input is random; after it no RTL assertion may fire, and the next
 // pulse, with its boundary in the first cycle after the release, matches the
 // model cycle by cycle to its done. The blocks stay alive to the end of the
 // run, so their coverage is written with the rest.
@@ -357,7 +408,7 @@ void case_short_resets(VerilatedContext* ctx, kudu_unit::Checker& checker,
   using kudu_unit::ShortReset;
   struct Shape {
     const char* name;
-    ShortReset shape;  // kOneEdge: the plain reset of one cycle
+    ShortReset shape;
   };
   const Shape shapes[] = {{kudu_unit::shape_name(ShortReset::kBeforeEdge), ShortReset::kBeforeEdge},
                           {kudu_unit::shape_name(ShortReset::kWithEdge), ShortReset::kWithEdge},
@@ -376,11 +427,7 @@ void case_short_resets(VerilatedContext* ctx, kudu_unit::Checker& checker,
     const uint64_t shape_errors_before = ctx->errorCount();
     int resets = 0;
     auto place_reset = [&](long cycle) {
-      if (shape.shape == ShortReset::kOneEdge) {
-        block.at(cycle).reset = true;
-      } else {
-        block.at(cycle).short_reset = shape.shape;
-      }
+      block.at(cycle).short_reset = shape.shape;
       ++resets;
     };
     // The pulse after a reset: its boundary in the first cycle after the
@@ -439,6 +486,10 @@ void case_short_resets(VerilatedContext* ctx, kudu_unit::Checker& checker,
     }
     std::printf("short resets, %s: %d resets, %llu RTL assertion failures\n", shape.name, resets,
                 static_cast<unsigned long long>(ctx->errorCount() - shape_errors_before));
+    block.print_reset_tally(shape.name);
+    checker.set_context(shape.name);
+    checker.expect(block.reset_tally.size() == kMomentsPerShape.at(shape.shape),
+                   "%zu moments of the shape checked", block.reset_tally.size());
   }
 }
 
@@ -628,7 +679,10 @@ int main(int argc, char** argv) {
   }
   h.run_plan();
 
+  h.print_reset_tally("in operation");
   checker.set_context("");
+  checker.expect(h.reset_tally.size() == 3, "%zu moments of the one-edge reset checked in operation",
+                 h.reset_tally.size());
   checker.expect(h.dones >= 100, "only %ld records checked", h.dones);
   checker.expect(h.aborted >= 10, "only %ld aborted records", h.aborted);
   checker.expect(h.row_limits >= 1, "no row_limit record");
