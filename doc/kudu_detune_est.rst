@@ -573,7 +573,8 @@ the same samples is the sharper reference.
 12. Verification
 ================
 
-Written from this specification by an engineer other than the designer:
+Tests are written from this specification alone, never from the RTL; the
+bit-true model decides every expected value:
 
 ========================  ======================================================================
 run                       what it shows

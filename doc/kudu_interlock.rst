@@ -386,7 +386,8 @@ and the c1..c3 valid, restart, spaced, index and phase pipeline.
 12. Verification
 ================
 
-Written from this specification by an engineer other than the designer:
+Tests are written from this specification alone, never from the RTL; the
+bit-true model decides every expected value:
 
 =====================  ==========================================================================
 run                    what it shows
@@ -395,8 +396,9 @@ run                    what it shows
                        at the limit (P = limit, P = limit − 1; ratio exactly at R); run lengths
                        N − 1 and N; a clear while the condition holds and a clear after it has
                        gone; restart on mon_first, boundary and an index jump; close spacing;
-                       configuration swap at the boundary; reset in operation; the latency,
-                       printed as ``MEASURED interlock_latency_cycles``
+                       configuration swap at the boundary; reset in operation; each run
+                       counter, the quiet timer and the trip count driven past saturation;
+                       the latency, printed as ``MEASURED interlock_latency_cycles``
 ``bench_interlock``    with ``kudu_llrf``: a field above the limit on the emulator trips, and
                        ``kudu_llrf`` aborts with its interlock flag and the abort index the models
                        predict; a descriptor with ω½T far above the expected decay trips the
@@ -405,10 +407,6 @@ run                    what it shows
 formal                 the trip stays latched until a clear with the condition gone; the active
                        set changes only at ``boundary_i`` or the first cycle after reset
 =====================  ==========================================================================
-
-Status: the runs of section 12 are written by the verification engineer;
-the designer ran only a private smoke test (not in the repository) and the
-flow of section 13.
 
 13. Implementation figures
 ==========================

@@ -423,8 +423,8 @@ its C acts on the calibrated sum (C = 1, code 32768, leaves it unchanged).
 12. Verification
 ================
 
-Tests are written from this specification by someone other than the
-designer; the bit-true model decides every expected value.
+Tests are written from this specification alone, never from the RTL; the
+bit-true model decides every expected value.
 
 =================  ==========================================================================
 run                what it shows

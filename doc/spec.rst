@@ -840,7 +840,9 @@ Cycle 0 is the tick of sample k; D = ``adc_delay``; L = L_CTRL = 18 + D.
 
 - A trigger is a synchronized rising edge of ``trig_i``. The edge detector
   resets high: a level that is high at the reset release is no edge, and a
-  pulse needs ``trig_i`` seen low and then high again. In idle with
+  pulse needs ``trig_i`` seen low and then high again, each at a clock edge
+  after the release: a rise between the release and the next edge is no
+  trigger. In idle with
   ``cfg_i.enable`` set a trigger samples ``cfg_i``, counts the pulse and
   starts it; in any other phase it is ignored and counted in this pulse's
   ``ignored_trigs``. Triggers in idle with enable clear are dropped.
@@ -1374,6 +1376,14 @@ run                            what it shows
 ``top_adc_delay``              ADC capture delay 0, 7 and 14 with a pipelined ADC model
                                fed by a cavity model in the loop; strobe to DAC
 ``top_emu_sat``                the emulator driven into saturation: flags and counts
+``top_last_push``              capture overflow at the last push, at both SAMPLE_DIVs
+``top_late_trigger``           triggers in status and in the done cycle (placed at the status
+                               write's B + 3), counted in ``status_o``
+``top_interlock_idle``         interlock after a pulse's end and in idle
+``top_capture_edge``           write stalls at the edge of capture overflow on both sides: an
+                               entry is freed when the master takes the v burst's last W beat
+``top_interlock_trigger``      interlock held across a trigger, released in the fetch,
+                               mid-pulse and between pulses; both sides of the synchronizer edge
 =============================  ================================================================
 
 Every top-level run checks the monitor port and the whole 32-byte status
@@ -1382,9 +1392,14 @@ from the bus event's cycle (8.1). It also checks, in every reset cycle, each
 output value that section 3 fixes in reset, and that the emulator's outputs
 hold between updates and read zero from a release to the first update. The
 reset bench (``reset_trigger_div128``, ``reset_trigger_div500``,
+``reset_trigger_edge_div128``, ``reset_trigger_edge_div500``,
 ``reset_short``) checks the same reset values, also right after the release of
-a reset shorter than a cycle, and zero emulator outputs, ``status_o`` and
-monitor payload until the first pulse after a reset.
+a reset shorter than a cycle; in every cycle from a release, zero emulator
+outputs up to the first fill or flattop sample's update, zero ``status_o`` up
+to the first done and zero monitor payload up to the first ``mon_valid_o``;
+and every tick after a reset against the model. Its edge cases put a reset's
+assertion or release on each cycle around a rising edge of ``trig_i``, in
+idle and in done.
 
 Sign-off targets: ``make formal`` proves the control units' key properties
 (``flow/formal``); ``make coverage`` measures RTL line and branch coverage
