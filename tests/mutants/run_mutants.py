@@ -45,6 +45,46 @@ COMPANION_KIND = {
     "kudu_detune_est_acc.sv": "datapath", "kudu_detune_est_solve.sv": "datapath",
     "kudu_detune_est_div.sv": "datapath",
 }
+# The units of the pole and monitor draw. Each mixes sequencing with arithmetic, so a
+# line's kind is that of what it drives: if and case lines decide, and an assignment or
+# return is datapath when its target (or function) is one of the values below (the
+# pole's iteration terms, directions, radius, results and coefficients; the monitor's
+# stream data fields, squares, sums, peaks and count); valids, requests, flags, marks,
+# strobes, modes, steps, the settle count and the statistics schedule are control.
+POLE_MONITOR_KIND = {"kudu_pole.sv": "line", "kudu_monitor.sv": "line"}
+POLE_MONITOR_DATAPATH = {
+    "kudu_pole.sv": {
+        "step_shift", "step_angle", "x_subtracts", "to_run",
+        "sh_x_q", "sh_y_q", "sh_z_q", "ad_x_q", "ad_y_q", "ad_z_q", "ad_dx_q", "ad_dy_q",
+        "ad_angle_q", "ad_sub_x_q", "ad_sub_y_q", "ad_sub_z_q",
+        "sh_shift", "sh_dx", "sh_dy", "sh_z_nonneg",
+        "x_sum_ext", "y_sum_ext", "z_sum_ext", "x_next", "y_next", "z_next",
+        "radius_sum", "radius_src", "cand_dw", "launch_dw", "launch_z", "hyp_z",
+        "x_inv_ext", "a_pre", "radius_q", "base_a_q", "base_b_q", "cand_a_q", "cand_b_q",
+        "coef_a_q", "coef_b_q", "coef_a_o", "coef_b_o",
+    },
+    "kudu_monitor.sv": {
+        "phase_code",
+        "mon_u_re_q", "mon_u_im_q", "mon_v_re_q", "mon_v_im_q", "mon_index_q", "mon_phase_q",
+        "square_op", "pair_sum", "shifted", "square_part_q", "drive_sq_q", "field_sq_q",
+        "peak_drive_q", "peak_field_q", "emu_count_q",
+        "mon_u_re_o", "mon_u_im_o", "mon_v_re_o", "mon_v_im_o", "mon_index_o", "mon_phase_o",
+        "peak_drive_sq_o", "peak_field_sq_o", "emu_sat_count_o",
+    },
+}
+FUNCTION = re.compile(r"^function\s+automatic\b.*?(\w+)\s*\(")
+DECISION = re.compile(r"^(end\s+else\s+)?(if|case)\b")
+TARGET = re.compile(r"^(assign\s+)?(\w+)")
+
+
+def line_kind(name, code, function):
+    """Kind of one candidate line of a unit whose kind goes by line."""
+    if DECISION.match(code):
+        return "control"
+    target = function if code.startswith("return") else TARGET.match(code).group(2)
+    return "datapath" if target in POLE_MONITOR_DATAPATH[name] else "control"
+
+
 # Each section of mutants.tsv: its id prefix, its units, its draw's size and mix, and how
 # many of its survivors a written reason alone may resolve. The reported faults (R) are not
 # drawn: each is a fault once found to pass every test, kept with the run that now catches
@@ -52,7 +92,8 @@ COMPANION_KIND = {
 SECTIONS = {
     "M": ("kudu_llrf", UNIT_KIND, {"control": 15, "datapath": 15}, 2),
     "C": ("companion", COMPANION_KIND, {"control": 5, "datapath": 5}, 2),
-    "R": ("reported", {**UNIT_KIND, **COMPANION_KIND}, None, 0),
+    "P": ("pole_monitor", POLE_MONITOR_KIND, {"control": 3, "datapath": 3}, 1),
+    "R": ("reported", {**UNIT_KIND, **COMPANION_KIND, **POLE_MONITOR_KIND}, None, 0),
 }
 DECL = re.compile(r"^(logic|wire|reg|int|localparam|parameter|typedef|genvar|input|output|"
                   r"inout|function|endfunction|(\w+_pkg::)?\w+_[et]\s+\w)\b")
@@ -76,8 +117,11 @@ def candidates(units, blocks):
         path = os.path.join(REPO, "rtl", name)
         text = open(path).read()
         in_header = in_assert = False
+        function = ""
         for number, line in enumerate(text.splitlines(), 1):
             code = line.split("//")[0].strip()
+            if FUNCTION.match(code):
+                function = FUNCTION.match(code).group(1)
             if line.startswith("module "):
                 in_header = True
             if in_header:
@@ -94,7 +138,8 @@ def candidates(units, blocks):
                 continue
             if not EXPR.search(code) or text.count(line.strip()) != 1:
                 continue
-            rows.append(f"rtl/{name}\t{units[name]}\t{number}\t{line.strip()}")
+            kind = line_kind(name, code, function) if units[name] == "line" else units[name]
+            rows.append(f"rtl/{name}\t{kind}\t{number}\t{line.strip()}")
     print("\n".join(rows))
 
 
@@ -257,7 +302,8 @@ def mutant(root, gold, row, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("mode", choices=["candidates", "run"])
-    parser.add_argument("--section", choices=["kudu_llrf", "companion"], default="kudu_llrf",
+    parser.add_argument("--section", choices=["kudu_llrf", "companion", "pole_monitor"],
+                        default="kudu_llrf",
                         help="candidates: which draw's units")
     parser.add_argument("--blocks", default="",
                         help="candidates: comma-separated file-name prefixes to keep (companion blocks)")
@@ -267,7 +313,8 @@ def main():
     parser.add_argument("--only", default="", help="comma-separated mutant ids")
     args = parser.parse_args()
     if args.mode == "candidates":
-        units = UNIT_KIND if args.section == "kudu_llrf" else COMPANION_KIND
+        units = {"kudu_llrf": UNIT_KIND, "companion": COMPANION_KIND,
+                 "pole_monitor": POLE_MONITOR_KIND}[args.section]
         candidates(units, [b for b in args.blocks.split(",") if b])
         return 0
 
@@ -332,7 +379,8 @@ def main():
     print(f"MEASURED mutants_killed={got['killed']}/{total} equivalent={got['equivalent']} "
           f"waived={got['waived']} survivors={got['survived']}")
     print(f"RESULT {'PASS' if ok else 'FAIL'} mutants: {got['killed']} killed, "
-          f"{got['equivalent']} proved equivalent, {got['waived']} waived (at most 2 per draw, none among the reported faults), "
+          f"{got['equivalent']} proved equivalent, {got['waived']} waived (at most 2 per draw, 1 in the pole and "
+          f"monitor draw, none among the reported faults), "
           f"{got['survived']} unresolved survivors, {errors} errors")
     return 0 if ok else 1
 
