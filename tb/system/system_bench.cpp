@@ -56,6 +56,10 @@ constexpr uint32_t kStartDelay = 3;
 // trig_i high at the edge of cycle p: the two-flop synchronizer shows the edge in p + 2, and
 // busy_o rises the cycle after the accepted trigger (kudu_llrf specification, 8.1).
 constexpr uint64_t kBoundaryAfterTrig = 3;
+// The status phase is left in cycle h + 3, h the status write's B handshake; done lasts that one
+// cycle and busy_o is low from the next, in idle (kudu_llrf specification, 8.1).
+constexpr uint64_t kStatusBToDone = 3;
+constexpr uint64_t kNever = ~0ull;
 constexpr double kTwoPi = 6.283185307179586;
 constexpr double kT = 1e-6;                        // figures in Hz are quoted at one sample per us
 constexpr uint32_t kRdCache = 0x3, kRdProt = 0x2, kWrCache = 0x3, kWrProt = 0x2;
@@ -374,6 +378,12 @@ class Bench : public kudu_bench::LlrfBench<Vkudu_tb_system> {
   void reset() {
     rst_n = false;
     run(5);
+    // Every sequencer is idle after the reset, and the trigger's edge detector starts afresh.
+    spec_busy = false;
+    spec_rise_at = kNever;
+    spec_fall_at = kNever;
+    busy_plan = nullptr;
+    trig_pin_history = 0;
     mem.reset();
     llrf_model.reset();
     vsum_model.reset();
@@ -585,6 +595,15 @@ class Bench : public kudu_bench::LlrfBench<Vkudu_tb_system> {
   PulsePlan* running = nullptr;      // RTL side: from the trigger to busy_o falling
   PulsePlan* model_pulse = nullptr;  // model chain: from the trigger on
   uint64_t model_boundary_cycle = ~0ull;
+
+  // busy_o as the kudu_llrf specification times it (3, 8.1), from the trigger pin the bench drives
+  // and the memory model's B handshakes alone: kudu_lsq's model takes it as busy_i, and the pin is
+  // checked against it every cycle.
+  bool spec_busy = false;
+  uint64_t spec_rise_at = kNever, spec_fall_at = kNever;
+  PulsePlan* busy_plan = nullptr;  // the pulse of the accepted trigger, until its predicted fall
+  uint32_t trig_pin_history = 0;   // bit n: trig_i n cycles ago, from the reset release
+  long busy_cycles = 0, busy_rises = 0, busy_falls = 0;
 
   long rtl_ticks = 0, model_ticks = 0;
   int64_t ch_data[kNumCh] = {};
@@ -876,6 +895,7 @@ class Bench : public kudu_bench::LlrfBench<Vkudu_tb_system> {
       lsq_owner = model_pulse;
     }
 
+    busy_cycle();
     bus_cycle();
     llrf_decisions();
     dac_cycle();
@@ -886,6 +906,61 @@ class Bench : public kudu_bench::LlrfBench<Vkudu_tb_system> {
     lsq_cycle();
     de_cycle();
     pulse_cycle();
+  }
+
+  // busy_o is "sequencer not idle" (specification 3). It rises the cycle after the sequencer sees
+  // an accepted trigger's synchronized edge, E = the first cycle trig_i is high at a clock edge + 2,
+  // when the edge finds the sequencer idle (every other edge is ignored); a skipped pulse is busy
+  // as well, through its drain. It falls the cycle after done, and done is the status write's B
+  // handshake + 3 (8.1). Every pulse of this bench writes its record; one that wrote none would
+  // keep the prediction high and fail here.
+  void busy_cycle() {
+    trig_pin_history = (trig_pin_history << 1) | (trig ? 1u : 0u);
+    if (cycle == spec_rise_at) {
+      spec_busy = true;
+      spec_rise_at = kNever;
+      ++busy_rises;
+    }
+    if (cycle == spec_fall_at) {
+      spec_busy = false;
+      spec_fall_at = kNever;
+      busy_plan = nullptr;
+      ++busy_falls;
+    }
+    ++busy_cycles;
+    const bool rtl_busy = top->busy_o;
+    if (rtl_busy != spec_busy) {
+      error(std::string("busy_o ") + (rtl_busy ? "1" : "0") + ", the specification's timing gives " +
+            (spec_busy ? "1" : "0") + " (trigger pin and status write's B handshake)");
+    }
+
+    // A synchronized edge in this cycle: trig_i high at the clock edge of cycle E - 2 and low at
+    // the one before, both after the reset release (the edge detector resets high).
+    const uint64_t sync_lag = static_cast<uint64_t>(kudu::trigger_seen_cycle(0));
+    const bool edge = cycle >= reset_release + sync_lag + 1 && ((trig_pin_history >> sync_lag) & 1u) != 0 &&
+                      ((trig_pin_history >> (sync_lag + 1)) & 1u) == 0;
+    if (edge && !spec_busy && spec_rise_at == kNever) {
+      spec_rise_at = cycle + 1;
+      busy_plan = model_pulse;
+      if (model_pulse == nullptr ||
+          static_cast<uint64_t>(kudu::trigger_seen_cycle(static_cast<int64_t>(model_pulse->trig_cycle))) != cycle) {
+        error("a trigger edge the bench did not send as a pulse's found kudu_llrf idle");
+        busy_plan = nullptr;
+      } else if (model_pulse->boundary_cycle != spec_rise_at) {
+        error(model_pulse->name + ": the boundary cycle is not the one the trigger's synchronizer gives");
+      }
+    }
+
+    // The status write's B handshake of this cycle (the memory model's events) times done.
+    for (const kudu_tb::AxiEvent& event : mem.events()) {
+      if (event.kind != kudu_tb::AxiEvent::BResp || busy_plan == nullptr) continue;
+      if (event.addr != busy_plan->desc.status_base) continue;
+      if (spec_fall_at != kNever) {
+        error(busy_plan->name + ": a second status write's B handshake");
+        continue;
+      }
+      spec_fall_at = event.cycle + kStatusBToDone + 1;
+    }
   }
 
   // kudu_llrf's DAC pins, every cycle, against the model chain's: the update of each tick at
@@ -1130,14 +1205,14 @@ class Bench : public kudu_bench::LlrfBench<Vkudu_tb_system> {
     prev_rtl_trip = rtl_trip;
   }
 
-  // kudu_lsq against its cycle model. Both take busy_o as busy_i: the fall closes a pulse that
-  // kudu_llrf aborted with the range open, and its cycle hangs on the drain's bus responses, which
-  // the kudu_llrf model does not time (the record's content is the model's).
+  // kudu_lsq against its cycle model. The RTL takes busy_o as busy_i, the model the busy that the
+  // specification's timing predicts (busy_cycle): the fall closes a pulse that kudu_llrf aborted
+  // with the range open, in the cycle after done.
   void lsq_cycle() {
     kudu_lsq::CycleIn in;
     in.shadow = lsq_shadow;
     in.boundary = boundary_now();
-    in.busy = top->busy_o != 0;
+    in.busy = spec_busy;
     if (model_mon_valid) {
       in.mon.valid = true;
       in.mon.u_re = model_mon.mon_u.re;
@@ -2001,6 +2076,15 @@ int main(int argc, char** argv) {
   if (bench.irqs != want.irqs) {
     bench.error("interrupts: " + std::to_string(bench.irqs) + ", expected " + std::to_string(want.irqs));
   }
+  // The predicted busy rose at every accepted trigger and fell at the end of every pulse that
+  // wrote its status (a pulse cut by the reset has no fall: the reset takes busy_o down).
+  long status_pulses = 0;
+  for (const PulsePlan& plan : plans) status_pulses += plan.cut_by_reset ? 0 : 1;
+  if (bench.busy_rises != want.boundaries || bench.busy_falls != status_pulses) {
+    bench.error("predicted busy rose " + std::to_string(bench.busy_rises) + " and fell " +
+                std::to_string(bench.busy_falls) + " times, expected " + std::to_string(want.boundaries) + " and " +
+                std::to_string(status_pulses));
+  }
   if (bench.lsq_records != want.lsq_records) {
     bench.error("kudu_lsq records: " + std::to_string(bench.lsq_records) + ", expected " +
                 std::to_string(want.lsq_records));
@@ -2034,6 +2118,10 @@ int main(int argc, char** argv) {
               bench.probe_checked, bench.vsum_checked, bench.dac_checked, bench.pin_cycles, bench.mon_checked,
               bench.pd_checked, bench.pd_cycles, bench.il_samples, bench.il_cycles, bench.lsq_cycles, bench.lsq_records,
               bench.de_checked, bench.de_records, bench.status_checked, bench.capture_words);
+  std::printf("MEASURED system_busy_cycles=%ld busy_rises=%ld busy_falls=%ld (busy_o against the specification's "
+              "timing from the trigger pin and the status write's B handshake, every cycle; kudu_lsq's model takes "
+              "the predicted busy)\n",
+              bench.busy_cycles, bench.busy_rises, bench.busy_falls);
   std::printf("MEASURED strobe_to_dac_cycles=%d (target <= %d, kudu_llrf adc_delay %d behind kudu_vsum)\n",
               bench.strobe_to_dac_max, kMaxStrobeToDac, kAdcDelay);
   std::printf("MEASURED vsum_strobe_to_if_cycles=%d dac_to_predistort_cycles=%d\n", bench.strobe_to_if_max,
