@@ -9,8 +9,8 @@ FORMAL_OUT = $(BUILD)/formal
 FORMAL_PROOFS := fifo-control fifo-order axi_master prefetch-bl8 prefetch-bl16 sequencer-default sequencer-aw24 \
   capture-bl8 capture-bl4 capture-status8 capture-status2 desc_fetch-default desc_fetch-aw20 \
   vsum-default vsum-w16 predistort-bank interlock-latch lsq-default lsq-l3 detune_est-swap detune_est-record \
-  top-drive top-set top-count top-drive500 top-set500 top-count500
-FORMAL_WITNESSES := top-witness_drive top-witness_abort top-witness_load top-witness_done
+  top-drive top-set top-count top-drive500 top-set500 top-count500 live-div128 live-div500
+FORMAL_WITNESSES := top-witness_drive top-witness_abort top-witness_load top-witness_done live-witness
 FORMAL_RUNS := $(FORMAL_PROOFS) $(FORMAL_WITNESSES)
 # One proof per core, at most four (each engine runs on one core).
 FORMAL_JOBS ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))

@@ -3,7 +3,8 @@
 # resets asserted or released around a rising edge of trig_i over idle and done (both dividers),
 # and resets shorter than a cycle from random initial state. One bench, tb/reset/reset_bench.cpp.
 RESET_BENCH_RTL := $(shell cat rtl/kudu_llrf.f) tb/top/kudu_tb_top.sv \
-  flow/formal/kudu_formal_top_sva.sv flow/formal/kudu_formal_top_bind.sv
+  flow/formal/kudu_formal_top_sva.sv flow/formal/kudu_formal_top_bind.sv \
+  flow/formal/kudu_props_live.sv flow/formal/kudu_formal_live_bind.sv
 RESET_BENCH_CPP := tb/reset/reset_bench.cpp tb/top/axi_mem.cpp tb/top/host.cpp tb/model/kudu_model.cpp
 
 TESTS += reset_div500 reset_div128

@@ -3,7 +3,8 @@
 # read at run time. Two builds: the default SAMPLE_DIV = 500 and a faster SAMPLE_DIV = 128 for
 # the cases that do not need real time.
 TOP_HARNESS_RTL := $(shell cat rtl/kudu_llrf.f) tb/top/kudu_tb_top.sv \
-  flow/formal/kudu_formal_top_sva.sv flow/formal/kudu_formal_top_bind.sv
+  flow/formal/kudu_formal_top_sva.sv flow/formal/kudu_formal_top_bind.sv \
+  flow/formal/kudu_props_live.sv flow/formal/kudu_formal_live_bind.sv
 TOP_HARNESS_CPP := tb/top/harness.cpp tb/top/axi_mem.cpp tb/top/host.cpp tb/top/scoreboard.cpp \
   tb/model/kudu_model.cpp
 TOP_CASES := $(wildcard tests/cases/*.case tests/cases/*.params)
