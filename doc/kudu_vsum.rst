@@ -450,32 +450,62 @@ port has ``-max`` 400 ps, inputs ``-min`` 0, outputs ``-min`` −30 ps), run
 outside the repository through clock-tree synthesis and its hold repair, and
 timed on placement-estimated wires at the WC (slow) and BC (fast) corners.
 
-The target fails: the hold repair after clock-tree synthesis stops at the
-resizer's buffer limit (7,394 hold buffers, 20 % of the instances) with hold
-still negative, so the step writes no result and prints no figures.
+The target passes: 39,672 cells, 4,891 µm², worst setup +108 ps and hold
++5.0 ps after the clock tree and its hold repair (the flow's figures; below,
+OpenSTA on the saved databases with the wires estimated again).
 
 =================================  ===================  ===================
 after clock-tree synthesis         setup WC / BC        hold WC / BC
 =================================  ===================  ===================
-before the hold repair             +342 / +1,202 ps     −302 / −212 ps
-where the hold repair stopped      +342 / +1,093 ps     −60 / −91 ps
+before the hold repair             +317 / +1,189 ps     −292 / −210 ps
+after the hold repair              +104 / +972 ps       +46 / +5.5 ps
 =================================  ===================  ===================
 
-1,562 endpoints fail hold before the repair. They are the flops fed
-straight from input ports (the 364-bit active set from ``cfg_i``, the
-detectors' ``ch_data_i`` registers) and the reset pins fed from ``rst_ni``.
-The worst path left is ``cfg_i[318]`` into ``u_ctrl.active_o[318]`` at BC:
-130 ps through ten hold buffers, against a clock that reaches the flop
-209 ps after the port's edge, plus 12.5 ps of hold. The input's ``-min`` 0
-is measured against the ideal clock at the port, but the flops sit behind
-209 ps (BC) to 323 ps (WC) of clock tree, so every flop fed from a port
-needs about that much padding. The figures are from OpenSTA on the flow's
-database before the hold repair, with the flow's repair command rerun
-there. It stops at the same point.
+Port hold sets the cell count. The inputs' ``-min`` 0 is measured against
+the ideal clock at the port, but the flops see that edge through 180 to
+222 ps (BC) and 270 to 322 ps (WC) of clock tree, five levels of BUFx24. So
+every flop fed straight from an input fails hold before the repair: 1,686
+endpoints at BC, the 364-bit active set from ``cfg_i``, the detectors'
+``ch_data_i`` registers and the reset pins fed from ``rst_ni`` (its removal
+is timed exactly as in ``kudu_llrf``'s constraints). The repair pads each
+input bit once, in front of all its loads, and the rest behind logic, so the
+count follows the 512 input bits, not the endpoints. The BUFx2 rows are the
+flow with the platform's don't-use list, the second with the flow's repair
+command rerun on its database without the limit:
 
-Synthesis: 34,485 cells, 4,427 µm² (25 % of it in 3,005 flops). The worst
-setup path is a ``kudu_mul`` partial-product stage (18 × 11 bits) in a
-lane's complex multiplier.
+===============================  =========  ============  =================
+hold cell                        cells      of instances  hold after repair
+===============================  =========  ============  =================
+BUFx2, 11 to 13 ps each at BC    7,394      20 %          −91 ps: the
+                                                          resizer's limit
+BUFx2, limit lifted              9,396      25 %          0 ps
+HB4xp67, 38 to 49 ps at BC       2,720 + 4  7 %           +5 ps (target)
+                                 BUFx2
+===============================  =========  ============  =================
+
+``kudu_llrf`` meets the same constraints with 4,384 BUFx2 for its 198
+buffered inputs in 67,357 cells, inside its limit; this block has 512 input
+bits in about 37,000 cells. ``flow/kudu_vsum/config.mk`` therefore lets the library's
+hold buffer HB4xp67 through the platform's don't-use list (which drops every
+``*xp*`` cell), keeps BUFx2 for the port buffers and repairs hold to 5 ps;
+no other step places HB4xp67. The hold cells are twice as slow at WC, so the
+worst setup path is now an input: ``ch_data_i[54]`` through its hold cells
+and a detector's negation into its Q register, +104 ps, ahead of the
+multiplier stage at +317 ps.
+
+The RTL cannot remove the padding. Each input bit is taken by a rising-edge
+flop in its own cycle (``cfg_i`` in the boundary cycle, ``ch_data_i`` in the
+strobe cycle), so each needs the clock tree's delay, however many flops it
+feeds; a falling-edge capture would take it half a cycle before the edge
+this specification names. ``cfg_i`` has no stable window around the boundary
+cycle (section 7), so no hold exception applies to it. A clock tree of BUFx4
+to BUFx16f instead of BUFx24 shortens the insertion delay by only about
+20 ps.
+
+Synthesis: 34,487 cells, 4,426 µm² (25 % of it in 3,005 flops); HB4xp67 in
+the mapping library moves the result by two cells, and none is mapped onto
+it.
 
 Not run: routing. There is no routed slack, DRC count or gate-level
-simulation result.
+simulation result; routing will move the 5 ps of hold padding, and the
+congestion the platform drops the ``*xp*`` cells for is not measured.

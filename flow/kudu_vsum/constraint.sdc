@@ -14,6 +14,9 @@ set out_hold_time 30
 
 create_clock -name clk -period $clk_period [get_ports clk_i]
 
+# cfg_i is quasi-static, but the specification (section 7) reads it in the
+# boundary cycle and gives it no stable window around that cycle, so its hold
+# at the port is timed like any other input's: no timing exception.
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
 set_input_delay -max $io_delay -clock clk $data_inputs
 set_input_delay -min $in_hold_delay -clock clk $data_inputs
