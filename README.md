@@ -95,10 +95,10 @@ Sign-off targets (run by CI except `pnr` and `synth-<top>`):
 |---|---|---|
 | `make lint` | Verilator -Wall, slang -Wextra (also with the formal blocks), Verible format, docutils on every specification: clean, all six tops | clean |
 | `make elab` | Yosys read_slang, `check -assert`, no latch cells: clean, all six tops | clean |
-| `make formal` | 31 of 31: 27 SymbiYosys proofs (k-induction, PDR) of the control units' key properties, each companion's swap or latch property, and on `kudu_llrf` with the datapath stubbed (`top.sby`): drive only in fill and flattop samples of a loaded, unaborted pulse and zero from the third cycle after a synchronized interlock in any phase; the active set changes only at the load; one completion and one interrupt per accepted trigger; and the 4 witnesses of `top.sby` (a driven sample, an abort, a load, a completion), each counted only when reached, so no top-level proof passes vacuously. Every property is also concurrent SVA run in Verilator (bound into every top-level build), guarded so that none fires after a reset of any width | all proved, all witnesses reached |
+| `make formal` | 34 of 34: 29 SymbiYosys proofs (k-induction, PDR) of the control units' key properties, each companion's swap or latch property, and on `kudu_llrf` with the datapath stubbed (`top.sby`): drive only in fill and flattop samples of a loaded, unaborted pulse and zero from the third cycle after a synchronized interlock in any phase; the active set changes only at the load; one completion and one interrupt per accepted trigger; on `kudu_sequencer` with abstract progress inputs (`live.sby`): every non-idle phase ends once its progress inputs come, and a pulse reaches done within start_delay·SAMPLE_DIV + (n_all − 1)·SAMPLE_DIV + 33 + D + S + 6 cycles of its trigger when the fetch, the drain's partners and the status write answer within F ≤ D, D and S cycles (any 16-bit values; the cycle bound proved at SAMPLE_DIV 128, the phase properties at 128 and 500); and 5 witnesses (a driven sample, an abort, a load and a completion of `top.sby`, and a two-sample pulse of `live.sby` reaching done at exactly its bound), each counted only when reached, so no top-level proof passes vacuously. Every property is also concurrent SVA run in Verilator (bound into every top-level build), guarded so that none fires after a reset of any width | all proved, all witnesses reached |
 | `make coverage` | 99.9 % of RTL lines (2,603 of 2,605) and 99.7 % of branches (1,107 of 1,110) over every `rtl/*.sv` after the 26 listed exclusions (93.7 %, 2,604 of 2,778, and 95.2 %, 1,121 of 1,177, before them); 79 of 79 test-plan cover points; per top in the target's report | 90 %, 90 %, all |
-| `make mutants` | `kudu_llrf` draw of 30 (M04 redrawn on b6aa28e, its line having gone): 27 killed, 2 proved equivalent with eqy, 1 waived; companion draw of 10 (one control and one datapath fault per block): 8 killed, 2 proved equivalent with eqy; reported faults (faults once found to pass every test, never waived): 1, killed (run on c841e97); none unresolved (`tests/mutants/mutants.tsv`) | at most 2 waived per draw |
-| `make pnr` | the full stock flow on commit 2d290b0, whose kudu_llrf RTL and constraints differ from this commit only inside assertion sections and comments: Yosys read_slang with SYNTHESIS, `proc`, `flatten`, `write_verilog -noattr` give identical netlists from both; then `pnr-check`, `pnr-gl-harness` and `pnr-gl-reset` run from commit ada7557 on that layout (`PNR_SKIP_FLOW=1`), before the top harness had its reset-value checks of specification 3, which have not been run on the netlist: every net routed, 0 DRC, 0 global-route overflow, 0 antenna nets; setup slack +187 ps (WC) and +982 ps (BC), hold slack +59 ps (WC) and +25 ps (BC), with -max 400 ps and -min 0 ps (inputs) / −30 ps (outputs) delays on every port, all 208 inputs and 650 outputs with a -min delay in the final constraints; port paths' hold slack +196 / +343 ps (WC, in / out) and +72 / +179 ps (BC); 67,357 cells, 8,949 µm²; its routed netlist passes `top_closed_loop` at gate level in Verilator (`pnr-gl-harness`, 2,874 samples against the model) and, started from X in Icarus, leaves reset with every control output known, the monitor port included (`pnr-gl-reset`) | routed, no DRC, no negative slack at WC and BC |
+| `make mutants` | `kudu_llrf` draw of 30 (M04 redrawn on b6aa28e, its line having gone): 27 killed, 2 proved equivalent with eqy, 1 waived; companion draw of 10 (one control and one datapath fault per block): 8 killed, 2 proved equivalent with eqy; `kudu_pole` and `kudu_monitor` draw of 6 (3 control, 3 datapath, from 212 candidate lines): 5 killed, 1 proved equivalent with eqy; reported faults (faults once found to pass every test, never waived): 1, killed; none unresolved (`tests/mutants/mutants.tsv`) | at most 2 waived per draw, 1 in the pole and monitor draw |
+| `make pnr` | the full stock flow on commit d597b5d, whose `rtl/`, `flow/config.mk`, `flow/constraint.sdc` and `flow/pnr/` are this commit's; then `pnr-check`, `pnr-gl-harness` and `pnr-gl-reset` from commit 23d2664 on that layout (`PNR_SKIP_FLOW=1`), whose `tb/top/`, `tb/model/` and `flow/pnr/` are this commit's: every net routed, 0 DRC, 0 global-route overflow, 0 antenna nets; setup slack +187 ps (WC) and +982 ps (BC), hold slack +59 ps (WC) and +25 ps (BC), with -max 400 ps and -min 0 ps (inputs) / −30 ps (outputs) delays on every port, all 208 inputs and 650 outputs with a -min delay in the final constraints; port paths' hold slack +196 / +343 ps (WC, in / out) and +72 / +179 ps (BC); 67,357 cells, 8,949 µm²; its routed netlist passes `top_closed_loop` at gate level in Verilator with every check of the top harness, the reset values of specification 3 included (`pnr-gl-harness`, 2,874 samples against the model) and, started from X in Icarus, leaves reset with every control output known, the monitor port included (`pnr-gl-reset`, 8,796 checks over 290 control bits) | routed, no DRC, no negative slack at WC and BC |
 
 Figures measured by `make test` (each line of the run's log starting
 `MEASURED`), against the targets of the requirements:
@@ -122,7 +122,7 @@ Companion blocks (each figure from the run or target named):
 
 | block | latency | with kudu_llrf | at 2,000 ps after clock-tree synthesis and hold repair, placement-estimated wires, port delays -max 400 ps, -min 0 / −30 ps (`make synth-<top>`) |
 |---|---|---|---|
-| `kudu_vsum` | strobe to IF 12 cycles (`unit_vsum`) | strobe to DAC 30 cycles with adc_delay 12 (`bench_vsum`, `system_bench`) | fails: the hold repair stops at the resizer's buffer limit (7,394 hold buffers, 20 % of the instances) with hold −91 ps (BC) and −60 ps (WC) left on port-fed flops; setup +342 ps (WC) before it; 34,485 cells after synthesis |
+| `kudu_vsum` | strobe to IF 12 cycles (`unit_vsum`) | strobe to DAC 30 cycles with adc_delay 12 (`bench_vsum`, `system_bench`) | 39,672 cells, 4,891 µm², setup +108 ps, hold +5.0 ps (2,724 hold cells; HB4xp67 let through the platform's don't-use list by `flow/kudu_vsum/config.mk`, hold repaired to a 5 ps target) |
 | `kudu_predistort` | 12 cycles (`unit_predistort`) | flattop field error 6,727 LSB rms in bypass, 0.73 LSB rms with the inverse table, Saleh klystron (`bench_predistort`) | 22,412 cells, 4,218 µm² (four RAM macros included), setup +404 ps, hold +0.2 ps |
 | `kudu_lsq` | one row per sample at SAMPLE_DIV ≥ 128 (`unit_lsq`) | ω½T −5.1·10⁻⁴ relative over the decay, detuning 1.5 Hz worst row; fill ω½T 7.2·10⁻⁴, F 1.9·10⁻³ (`bench_lsq`, NumPy solving Eq. (8)) | 29,516 cells, 3,708 µm², setup +421 ps, hold +0.3 ps |
 | `kudu_detune_est` | 96 cycles per sample, 600 to the per-pulse record (`unit_detune_est`) | ω½T within 1.42·10⁻⁴ of the programmed value, per-sample detuning within 0.996 of the bound (`bench_detune_est`) | 40,237 cells, 5,070 µm², setup +130 ps, hold +0.02 ps |
@@ -134,23 +134,51 @@ port into `kudu_lsq`, `kudu_detune_est` and `kudu_interlock`, the trip into
 `interlock_i`) over four pulses with host rewrites, a reset and an ignored
 trigger, against the chained models, and ends with a field-limit trip: abort
 index 210 as the model chain predicts, strobe to DAC 30 cycles.
+`system_bench_faults` runs six pulses through the same chain: a read stall
+of 16 sample periods ridden out (the tightest entry landed 124 cycles before
+its tick); an RRESP error on a GAIN beat and a BRESP error on a capture burst,
+aborting at indices 233 and 451 as the model chain predicts from the
+handshake, drive zero 5 cycles after it; a field trip (abort 210) released by
+`kudu_interlock`'s clear 257 cycles after it, after which the next pulse runs
+to the end; and a quench in decay tripping the decay cause (trip 545, abort
+546). `kudu_lsq` closes each aborted pulse at `busy_o`'s fall with the rows up
+to the abort, and `kudu_detune_est` writes no record for it. In every
+scenario `busy_o` is checked every cycle against the specification's timing
+(up at the accepted trigger's synchronized edge + 1, down at the status
+write's B handshake + 4), and `kudu_lsq`'s model takes that predicted busy.
 
 Test runs: every `make run-<name>` of the test fragments (`tb/*/test.mk`,
 `tb/unit/*/test.mk`, `tb/bench/*/test.mk`): the model self-checks, one or
-more unit runs per unit, a bench per companion block, `system_bench`, and the
-top-level cases `top_closed_loop`, `top_back_to_back`, `top_lengths`,
+more unit runs per unit, a bench per companion block on two seeds
+(`bench_<block>`, `bench_<block>_seed2`), `system_bench` and
+`system_bench_seed2` (the chain), `system_bench_faults` and
+`system_bench_faults_seed2`, and the top-level cases `top_closed_loop`, `top_back_to_back`, `top_lengths`,
 `top_rewrites`, `top_stall`, `top_errors`, `top_saturation`, `top_reset`,
 `top_exact_pole`, `top_adc_delay`, `top_emu_sat`, `top_last_push`,
-`top_late_trigger`, `top_interlock_idle` (their programs in `tests/cases/`),
-and the reset bench `tb/reset/` (`reset_trigger_div128`,
-`reset_trigger_div500`: `trig_i` held high through a reset in every phase;
-`reset_short`: resets shorter than a cycle, at a clock edge and before the
-first edge, from random state, with the top-level properties bound). The
-top-level runs and the reset bench check every output value that the
-specification fixes in reset (section 3), and the emulator's outputs held
-between updates, zero from a release to the first update. Every
-unit bench of a companion block starts with short resets of four shapes from
-random state. All run with Verilator's assertions on and random initial
+`top_late_trigger`, `top_interlock_idle`, `top_capture_edge`,
+`top_interlock_trigger` (their programs in `tests/cases/`), and the reset
+bench `tb/reset/` (`reset_trigger_div128`, `reset_trigger_div500`: `trig_i`
+held high through a reset in every phase; `reset_trigger_edge_div128`,
+`reset_trigger_edge_div500`: resets asserted or released on the cycles around
+a rising edge of `trig_i` (before, with and after it at the pin, at and after
+each synchronizer flop's capture edge, at the sequencer's edge), over idle and
+over the done phase, 108 scenarios each; `reset_short`: resets shorter than a
+cycle, at a clock edge and before the first edge, from random state; all with
+the top-level properties bound and the model run over every tick after each
+reset). The top-level runs and the reset bench check every output value that
+the specification fixes in reset (section 3). The top-level runs check the
+emulator's outputs held between updates and zero from a release to the first
+update; the reset bench checks in every cycle from a release that `emu_if_o`
+and `emu_v_*_o` stay zero up to the update of the first fill or flattop
+sample, `status_o` up to the first done and the monitor payload up to the
+first `mon_valid_o`, and that the emulator outputs and the monitor payload
+hold between their strobes. Every top-level pulse's done cycle is checked
+against the status write's B handshake + 3 (specification 8.1). Every unit
+bench of a companion block starts with short resets of four shapes from
+random state; `unit_lsq` checks `done_o`, `record_o` and `active_o` at their
+reset values at every moment of every shape, with every input random while
+`rst_ni` is low; `unit_interlock` drives each run counter, the quiet timer
+and the trip count past saturation. All run with Verilator's assertions on and random initial
 state, on fixed seeds.
 
 
@@ -164,25 +192,23 @@ without failing CI.
   has fallen; it returns to zero at the next DAC update, or three cycles after
   a synchronized `interlock_i` (specification 8.1). The top-level drive proof
   is stated per sample for this reason.
-- Liveness is not proved: `top.sby` proves that accepted triggers and
-  completions pair up, not that every trigger completes; the top-level runs
-  show every pulse completing.
+- Liveness is proved for `kudu_sequencer` only (`live.sby`), with the fetch,
+  drain and status response bounds as assumptions: that the descriptor fetch,
+  prefetch, capture and AXI master meet them when memory answers within a
+  bound is not proved. The cycle bound is proved at SAMPLE_DIV 128; at 500 it
+  left the solver undecided after 15 minutes, so only the phase properties are
+  proved there. Its helper invariants name internal registers.
 - The top-level proofs run at SAMPLE_DIV 128 and 500 with BURST_LEN 8,
   MAX_SAMPLES 4096 and AXI_AW 32 only, with the datapath replaced by
   stand-ins that keep its timing; their helper invariants and the unit
   proofs' bind files name internal registers, so a rename breaks them.
 - The harness reports, instead of predicting, an outcome that hinges on a
   latency the specification does not fix (last descriptor beat to acceptance,
-  a table beat to the staging register, a capture entry freed in a push's own
-  cycle); no case hit one. Its capture-occupancy predictor frees an entry at
-  the bus handshake of the v burst's last W beat, while the block frees it when
-  its AXI master takes that beat (up to two beats earlier, specification 9):
-  a stall at the edge of overflow could be predicted to overflow where the
-  block rides it out; the fixed seeds hit no such case.
-- `top_late_trigger` places its done-cycle trigger from the status-B-to-done
-  delay measured on an earlier pulse, and the predictor takes interlock edges
-  only during a pulse: an interlock held high across the next trigger is not
-  modelled (no case does it).
+  a table beat to the staging register, and the master's take of a v burst's
+  last W beat where the W channel leaves it open, specification 9); no case
+  hit one. `top_capture_edge` places its stalls from the block's stall-release
+  to take timing (3 and 17 cycles) as the specification's W-stage rules give
+  it; a change there fails the run's capture-slack check.
 - The capture buffers of an aborted pulse are checked as a written prefix
   within the capture FIFO's depth before the abort index, not word for word.
 - `kudu_pole` meets its first-sample deadline with 3 cycles to spare at
@@ -216,28 +242,34 @@ without failing CI.
 - The companion blocks' timing is from `make synth-<top>` after clock-tree
   synthesis on placement-estimated wires; none of them has been routed by a
   project target. The hold repair pads port paths to zero margin only (hold
-  +0.02 to +0.3 ps), so routing will move those figures.
-- `make synth-kudu_vsum` fails: with inputs' `-min` 0 measured against the
-  ideal clock at the port while its flops sit behind 209 to 323 ps of clock
-  tree, 1,562 port-fed endpoints (the 364-bit active set from `cfg_i`, the
-  `ch_data_i` registers, 744 reset pins) need padding, and the hold repair
-  stops at the resizer's buffer limit with hold −91 ps left (one attempt; a
-  source-latency model of the driving flops' clock in every top's
-  constraints would need a new `kudu_llrf` layout, not made).
+  +0.02 to +0.3 ps; `kudu_vsum` repaired to a 5 ps target), so routing will
+  move those figures. For `kudu_vsum` a repair to zero read +0.32 ps in the
+  flow's figure and −0.30 ps on a port path when its saved database was timed
+  again with the wires re-estimated; the other companions were not timed
+  again that way.
+- `kudu_vsum` pads its 512 input bits for hold with 2,720 HB4xp67 cells,
+  which only its own flow settings let through the platform's don't-use list
+  (with BUFx2 alone the repair stopped at the resizer's limit, hold −91 ps).
+  The padding costs the input paths setup: +108 ps is left at WC, on
+  `ch_data_i` into a detector, against +317 ps on the multiplier stage. Not
+  routed, so the congestion the platform drops `*xp*` cells for is not
+  measured.
 - The emulator state's reset value was seen at no port: set to all ones (−1 state
-  LSB) on a copy it passed `reset_short`, `reset_trigger_div128`, `top_reset`
-  and `unit_emulator`: in those runs it rounded to output zero until a
-  pulse's first sample cleared it; no equivalence proof was run.
-- `kudu_pole` and `kudu_monitor` are in no mutant draw: the `kudu_llrf` draw
-  kept its candidate filter and only redrew a line that had gone.
-- `kudu_interlock_trip`'s run-counter (255), trip-count (65,535) and quiet-timer
-  (2^24 − 1) saturations are not reached by `unit_interlock` (2 lines and 3
-  branches uncovered, not excluded).
+  LSB) on a copy it passed `reset_short`, `reset_trigger_div128`,
+  `reset_trigger_edge_div128` (every tick against the model), `top_reset` and
+  `unit_emulator`: it rounds to output zero until a pulse's first sample
+  clears it; no equivalence proof was run.
 - The two-core CI time (77 min 38 s) was measured on two cores of this 8-core
   machine with other work on the remaining cores, not on a two-core machine;
   coverage, formal and mutants follow `nproc` (formal and mutants at most 4).
-- Each companion bench and `system_bench` runs one seed; `system_bench` has
-  no AXI error, stall, interlock clear or quench trip.
+- The second seeds of the companion benches and `system_bench` change the
+  memory model's timing and each bench's random draws only, not the pulses'
+  sample counts; `system_bench_faults`' error responses land mid-sample, not
+  at a decision-cycle edge.
+- `system_bench` predicts `busy_o`'s fall only for pulses that write a status
+  record (its scenarios run no other kind): without one, done waits on the
+  drain's idle conditions, which the pins do not show; such a pulse would fail
+  the busy check, not pass it.
 - `unit_lsq`'s short-reset case could not be shown failing before the
   companion assertion guards: `kudu_lsq`'s assertions already had them; it was
   shown failing with its guards removed.
