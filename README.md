@@ -71,23 +71,19 @@ checks the reStructuredText of the specifications. `make test` prints each
 run with PASS or FAIL and the figures it measured (lines starting
 `MEASURED`).
 
-From a fresh clone of commit c841e97 (the reset-value checks; no RTL change
-since 5780898) with an empty HOME and CI=true, `bash .ci/run` took 22 min 39 s
-on this 8-core machine with nothing else running and closed on
-`55 passed, 0 failed`. From a fresh clone of commit 5780898 with an empty HOME and CI=true,
-`bash .ci/run` took 35 min 35 s on this 8-core machine and closed on `55 passed, 0 failed`
-(target: half an hour here, well inside two hours on two cores). That run shared the machine
-with a second `bash .ci/run` pinned to two of its cores and with other builds, so it is slower
-than the machine alone would be. The same commit's `bash .ci/run` pinned to two cores
-(`taskset -c 6,7`, so `nproc` gives 2) took 77 min 38 s and closed on `55 passed, 0 failed`:
-lint and elab about 2.5 min, formal 5, coverage 22, mutants 40, test 15 (from the folders'
-times); for its first 37 minutes the 8-core run above shared the machine with it.
+From a fresh clone of commit c456af9 with an empty HOME and CI=true,
+`bash .ci/run` took 30 min 11 s on this 8-core machine with nothing else
+running and closed on `67 passed, 0 failed` (target: half an hour here, well
+inside two hours on two cores). Before that, two more ran side by side, each
+pinned to its own cores with `taskset` (so `nproc` gives its count), and both
+closed on `67 passed, 0 failed`: on six cores (`taskset -c 0-5`) in 31 min 2 s,
+and on two cores (`taskset -c 6,7`) in 61 min 59 s.
 
 ## kudu_llrf 1.0
 
 Every feature of the requirements and of the specification is in RTL, wired
 into `kudu_llrf` and exercised by a top-level test. Figures below were
-measured by `bash .ci/run` on commit 5780898 (its log's `MEASURED` lines) unless a row names another. Later commits change documents, the `synth-<top>` target and the companion unit benches' short-reset code (one shared driver; the seven runs re-run with identical RESULT lines).
+measured by `bash .ci/run` on commit c456af9 (its log's `MEASURED` lines) unless a row names another.
 
 Sign-off targets (run by CI except `pnr` and `synth-<top>`):
 
@@ -96,7 +92,7 @@ Sign-off targets (run by CI except `pnr` and `synth-<top>`):
 | `make lint` | Verilator -Wall, slang -Wextra (also with the formal blocks), Verible format, docutils on every specification: clean, all six tops | clean |
 | `make elab` | Yosys read_slang, `check -assert`, no latch cells: clean, all six tops | clean |
 | `make formal` | 34 of 34: 29 SymbiYosys proofs (k-induction, PDR) of the control units' key properties, each companion's swap or latch property, and on `kudu_llrf` with the datapath stubbed (`top.sby`): drive only in fill and flattop samples of a loaded, unaborted pulse and zero from the third cycle after a synchronized interlock in any phase; the active set changes only at the load; one completion and one interrupt per accepted trigger; on `kudu_sequencer` with abstract progress inputs (`live.sby`): every non-idle phase ends once its progress inputs come, and a pulse reaches done within start_delay·SAMPLE_DIV + (n_all − 1)·SAMPLE_DIV + 33 + D + S + 6 cycles of its trigger when the fetch, the drain's partners and the status write answer within F ≤ D, D and S cycles (any 16-bit values; the cycle bound proved at SAMPLE_DIV 128, the phase properties at 128 and 500); and 5 witnesses (a driven sample, an abort, a load and a completion of `top.sby`, and a two-sample pulse of `live.sby` reaching done at exactly its bound), each counted only when reached, so no top-level proof passes vacuously. Every property is also concurrent SVA run in Verilator (bound into every top-level build), guarded so that none fires after a reset of any width | all proved, all witnesses reached |
-| `make coverage` | 99.9 % of RTL lines (2,603 of 2,605) and 99.7 % of branches (1,107 of 1,110) over every `rtl/*.sv` after the 26 listed exclusions (93.7 %, 2,604 of 2,778, and 95.2 %, 1,121 of 1,177, before them); 79 of 79 test-plan cover points; per top in the target's report | 90 %, 90 %, all |
+| `make coverage` | 100.0 % of RTL lines (2,605 of 2,605) and 100.0 % of branches (1,110 of 1,110) over every `rtl/*.sv` after the 26 listed exclusions (93.8 %, 2,606 of 2,778, and 95.5 %, 1,124 of 1,177, before them); 79 of 79 test-plan cover points; per top in the target's report | 90 %, 90 %, all |
 | `make mutants` | `kudu_llrf` draw of 30 (M04 redrawn on b6aa28e, its line having gone): 27 killed, 2 proved equivalent with eqy, 1 waived; companion draw of 10 (one control and one datapath fault per block): 8 killed, 2 proved equivalent with eqy; `kudu_pole` and `kudu_monitor` draw of 6 (3 control, 3 datapath, from 212 candidate lines): 5 killed, 1 proved equivalent with eqy; reported faults (faults once found to pass every test, never waived): 1, killed; none unresolved (`tests/mutants/mutants.tsv`) | at most 2 waived per draw, 1 in the pole and monitor draw |
 | `make pnr` | the full stock flow on commit d597b5d, whose `rtl/`, `flow/config.mk`, `flow/constraint.sdc` and `flow/pnr/` are this commit's; then `pnr-check`, `pnr-gl-harness` and `pnr-gl-reset` from commit 23d2664 on that layout (`PNR_SKIP_FLOW=1`), whose `tb/top/`, `tb/model/` and `flow/pnr/` are this commit's: every net routed, 0 DRC, 0 global-route overflow, 0 antenna nets; setup slack +187 ps (WC) and +982 ps (BC), hold slack +59 ps (WC) and +25 ps (BC), with -max 400 ps and -min 0 ps (inputs) / −30 ps (outputs) delays on every port, all 208 inputs and 650 outputs with a -min delay in the final constraints; port paths' hold slack +196 / +343 ps (WC, in / out) and +72 / +179 ps (BC); 67,357 cells, 8,949 µm²; its routed netlist passes `top_closed_loop` at gate level in Verilator with every check of the top harness, the reset values of specification 3 included (`pnr-gl-harness`, 2,874 samples against the model) and, started from X in Icarus, leaves reset with every control output known, the monitor port included (`pnr-gl-reset`, 8,796 checks over 290 control bits) | routed, no DRC, no negative slack at WC and BC |
 
@@ -122,7 +118,7 @@ Companion blocks (each figure from the run or target named):
 
 | block | latency | with kudu_llrf | at 2,000 ps after clock-tree synthesis and hold repair, placement-estimated wires, port delays -max 400 ps, -min 0 / −30 ps (`make synth-<top>`) |
 |---|---|---|---|
-| `kudu_vsum` | strobe to IF 12 cycles (`unit_vsum`) | strobe to DAC 30 cycles with adc_delay 12 (`bench_vsum`, `system_bench`) | 39,672 cells, 4,891 µm², setup +108 ps, hold +5.0 ps (2,724 hold cells; HB4xp67 let through the platform's don't-use list by `flow/kudu_vsum/config.mk`, hold repaired to a 5 ps target) |
+| `kudu_vsum` | strobe to IF 12 cycles (`unit_vsum`) | strobe to DAC 30 cycles with adc_delay 12 (`bench_vsum`, `system_bench`) | 39,672 cells, 4,891 µm², setup +108 ps, hold +5.0 ps (2,724 hold cells; HB4xp67 let through the platform's don't-use list by `flow/kudu_vsum/config.mk`, hold repaired to a 5 ps target; run on c456af9) |
 | `kudu_predistort` | 12 cycles (`unit_predistort`) | flattop field error 6,727 LSB rms in bypass, 0.73 LSB rms with the inverse table, Saleh klystron (`bench_predistort`) | 22,412 cells, 4,218 µm² (four RAM macros included), setup +404 ps, hold +0.2 ps |
 | `kudu_lsq` | one row per sample at SAMPLE_DIV ≥ 128 (`unit_lsq`) | ω½T −5.1·10⁻⁴ relative over the decay, detuning 1.5 Hz worst row; fill ω½T 7.2·10⁻⁴, F 1.9·10⁻³ (`bench_lsq`, NumPy solving Eq. (8)) | 29,516 cells, 3,708 µm², setup +421 ps, hold +0.3 ps |
 | `kudu_detune_est` | 96 cycles per sample, 600 to the per-pulse record (`unit_detune_est`) | ω½T within 1.42·10⁻⁴ of the programmed value, per-sample detuning within 0.996 of the bound (`bench_detune_est`) | 40,237 cells, 5,070 µm², setup +130 ps, hold +0.02 ps |
@@ -259,8 +255,11 @@ without failing CI.
   `reset_trigger_edge_div128` (every tick against the model), `top_reset` and
   `unit_emulator`: it rounds to output zero until a pulse's first sample
   clears it; no equivalence proof was run.
-- The two-core CI time (77 min 38 s) was measured on two cores of this 8-core
-  machine with other work on the remaining cores, not on a two-core machine;
+- `bash .ci/run` takes 30 min 11 s on this machine alone, 11 s over the
+  half-hour aim: the runs, the mutant draw and the liveness proofs added
+  since c841e97 (22 min 39 s with 55 runs) put it there; no run was trimmed.
+- The two-core CI time (61 min 59 s) was measured on two cores of this 8-core
+  machine with a six-core CI on the remaining cores, not on a two-core machine;
   coverage, formal and mutants follow `nproc` (formal and mutants at most 4).
 - The second seeds of the companion benches and `system_bench` change the
   memory model's timing and each bench's random draws only, not the pulses'
