@@ -1084,19 +1084,27 @@ void close_scenario(Bench& bench, Verdict& verdict, VerilatedContext* ctx, uint6
 // periods after the release, then low, then rising again. After the release the block must
 // stay idle until that edge, and only the edge starts a pulse, which runs to done.
 // ---------------------------------------------------------------------------
-int case_trigger_held(VerilatedContext* ctx, Verdict& verdict, uint32_t seed) {
-  Bench bench(ctx, verdict, seed);
-  // The coverage counters live in the model: write them before the bench (and its model)
-  // goes, on every way out of this function (declared after it, so destroyed first).
-  struct CoverageWriter {
-    ~CoverageWriter() { kudu_cov::write(); }
-  } coverage_writer;
+// The coverage counters live in the model: a case writes them before its bench (and the
+// model) goes, on every way out, by declaring one of these after the bench.
+struct CoverageWriter {
+  ~CoverageWriter() { kudu_cov::write(); }
+};
+
+// The pulse a case runs after each reset, placed and settled into idle. At the default
+// divider a pulse of five samples keeps the run short.
+PulseShape start_case(Bench& bench, Verdict& verdict) {
   const bool slow = bench.div() >= 500;
-  // At the default divider a pulse of five samples keeps the run short.
   const PulseShape shape = slow ? PulseShape{2, 1, 2, 2} : PulseShape{3, 2, 3, 3};
   bench.place_pulse(shape);
   verdict.set_context("start");
   settle(bench);
+  return shape;
+}
+
+int case_trigger_held(VerilatedContext* ctx, Verdict& verdict, uint32_t seed) {
+  Bench bench(ctx, verdict, seed);
+  CoverageWriter coverage_writer;
+  const PulseShape shape = start_case(bench, verdict);
 
   struct Where {
     int phase;
@@ -1419,14 +1427,8 @@ class EdgeCase {
 
 int case_trigger_edge(VerilatedContext* ctx, Verdict& verdict, uint32_t seed) {
   Bench bench(ctx, verdict, seed);
-  struct CoverageWriter {
-    ~CoverageWriter() { kudu_cov::write(); }
-  } coverage_writer;
-  const bool slow = bench.div() >= 500;
-  const PulseShape shape = slow ? PulseShape{2, 1, 2, 2} : PulseShape{3, 2, 3, 3};
-  bench.place_pulse(shape);
-  verdict.set_context("start");
-  settle(bench);
+  CoverageWriter coverage_writer;
+  start_case(bench, verdict);
   // Each move a few times, at random points of the sample period and with random reset widths.
   const int kRepeats = 3;
   EdgeCase edge_case(bench, verdict);
